@@ -1,0 +1,25 @@
+// Simulation model of the fakeram7_128x64 one-port RAM macro, written from its pin list.
+module fakeram7_128x64 (
+    input  logic          clk,
+    input  logic          ce_in,
+    input  logic          we_in,
+    input  logic [6:0]    addr_in,
+    input  logic [63:0]   wd_in,
+    output logic [63:0]   rd_out
+);
+
+  logic [63:0] mem[128];
+
+  // A write cycle returns no read data.
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+      rd_out <= 'x;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
