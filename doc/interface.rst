@@ -1,0 +1,935 @@
+Guzheng-ELA interface specification
+===================================
+
+Guzheng-ELA cuts a 64-bit state vector from a 256-bit debug bus on every clock,
+maps it to a state ID, and counts states, transitions between state IDs and
+compressed transactions between idle states. It raises ``trig_o`` exactly 16
+cycles after any sample that is new or forbidden, records timestamped events,
+and writes them with table dumps into a circular buffer over AXI4. This note
+is what the ports and registers show. It is written to verify from: every rule
+that a test or the reference model needs is given here once.
+
+The method follows "Hardware Debugging Method Based on Signal Transitions
+and Transactions" (section II.B for the transition recorder, the compression
+procedure and linked-list transaction storage, section II.C for the idle
+state detector). Its CAM, bus and visualizer are not part of this block.
+
+All ports are synchronous to ``clk_i``. There is one clock and one reset.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 320 MHz target
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset, released through a two-flop synchronizer
+   * - ``dbg_data_i``
+     - in
+     - 256
+     - debug bus, 32 byte lanes
+   * - ``dbg_valid_i``
+     - in
+     - 1
+     - sample valid
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 completer
+   * - ``paddr_i``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 32, 4, 3
+     - ``pprot_i`` is ignored
+   * - ``pready_o``, ``prdata_o``, ``pslverr_o``
+     - out
+     - 1, 32, 1
+     - APB4 response
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt
+   * - ``m_axi_aw*``
+     - out/in
+     -
+     - id (4), addr (``AxiAddrW``, 48 by default), len, size, burst, lock,
+       cache, prot, qos, valid, ready
+   * - ``m_axi_w*``
+     - out/in
+     -
+     - data (128), strb (16), last, valid, ready
+   * - ``m_axi_b*``
+     - in/out
+     -
+     - id, resp, valid, ready
+   * - ``trig_o``
+     - out
+     - 1
+     - trigger out, four-phase with ``trig_ack_i``
+   * - ``trig_ack_i``
+     - in
+     - 1
+     - trigger acknowledge
+   * - ``halt_i``
+     - in
+     - 1
+     - halt request from the cross-trigger network
+
+Reset
+-----
+
+``rst_ni`` resets the whole block, which is one clock domain. The block stays
+in reset until the second rising edge of ``clk_i`` at which ``rst_ni`` is
+sampled high. We call that edge the end of reset.
+
+While in reset ``pready_o``, ``pslverr_o``, ``irq_o``, ``trig_o``,
+``m_axi_awvalid_o``, ``m_axi_wvalid_o`` and ``m_axi_bready_o`` are low and
+samples are ignored. After reset the block is DISARMED, every table is empty,
+every counter and status bit is zero, the registers hold their reset values
+and the timestamp is zero in the first cycle after the end of reset.
+
+In the first cycle after the end of reset an APB transfer completes normally
+(``pready_o`` is high), and a sample with ``dbg_valid_i`` high is counted as
+an unarmed sample.
+
+The block cannot know how much of a burst the interconnect holds when it is
+reset. The AXI subordinate side must therefore be reset together with this
+block. The graceful stop before a reset is DISARM, then waiting for
+``TRACE_STATUS.idle``.
+
+Run control
+-----------
+
+The block is in one of four run states, shown in ``STATUS.state``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Meaning
+   * - DISARMED
+     - 0
+     - no sample is recorded, tables can be cleared, preloaded and read
+   * - ARMED
+     - 1
+     - every valid sample is recorded
+   * - DRAINING
+     - 2
+     - samples already taken are finishing, no new sample is recorded
+   * - HALTED
+     - 3
+     - as DISARMED, entered by ``halt_i``
+
+A sample is taken (armed) at a rising edge of ``clk_i`` at which
+``dbg_valid_i`` is high and the run state held before that edge is ARMED. We
+call that edge the sampling edge. Samples at other edges with
+``dbg_valid_i`` high are counted in ``UNARMED`` and otherwise ignored.
+
+Commands are written to ``CMD``, one bit per write. A write with more than one
+bit set, or a command in a state that does not allow it, is refused: nothing
+happens, ``ERROR.cmd_refused`` and ``IRQ_STATUS.cmd_err`` are set. The APB
+transfer itself completes without ``pslverr_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Allowed in
+     - Effect
+   * - ARM
+     - DISARMED, HALTED, no table request busy
+     - configuration shadow registers are copied into the active
+       configuration and the state becomes ARMED at the edge that completes
+       the APB write, so the first sample taken is at the next edge
+   * - DISARM
+     - ARMED, HALTED
+     - ARMED goes to DRAINING at the edge that completes the write; HALTED
+       goes to DISARMED
+   * - CLEAR
+     - DISARMED, HALTED, no table request busy, no sweep busy
+     - empties every table and the learned idle table, zeroes the counters at
+       0x100 to 0x16C except the timestamp, empties the event FIFO and clears
+       ``STATUS`` full bits and ``STATUS.txn_sat``
+   * - PRELOAD
+     - DISARMED, HALTED, no table request busy, no sweep busy
+     - preloads one transition, see Table access
+   * - TBL_READ
+     - any state, no table request busy
+     - reads one table entry by index, see Table access
+   * - EVT_POP
+     - any state, trace writer disabled, event FIFO not empty
+     - moves the oldest event record to ``EVT_DATA0`` to ``EVT_DATA3``
+   * - SWEEP_START
+     - any state but DRAINING, no sweep busy, trace writer enabled
+     - dumps the table in ``SWEEP_CTRL.table`` into the trace buffer
+   * - SWEEP_CANCEL
+     - sweep busy
+     - stops the sweep after the record in flight
+   * - TRACE_ERR_CLR
+     - ``TRACE_STATUS.error`` set
+     - clears the trace error, writing resumes as in Trace writer
+
+``halt_i`` is sampled on every edge. When it is high at an edge while the run
+state is ARMED, the state becomes DRAINING at that edge and HALTED when the
+drain ends. The sample at that edge is taken, because the state before it was
+ARMED. ``halt_i`` in other states is ignored.
+
+DRAINING ends, and the state becomes DISARMED (or HALTED), once all of the
+following hold in one cycle:
+
+- every sample taken has passed the trigger point and its event record has
+  been written to the event FIFO or dropped;
+- the run registers of the dictionary and the transition recorder have been
+  written back;
+- the idle detector and the compressor hold no symbol, the open transaction
+  has been abandoned (counted in ``TXN_ABANDON``), and the token ring, the job
+  queue and the matcher engine, with its pending writes, are empty.
+
+The last rule means that a table read or sweep started after DISARMED sees
+every transaction store complete, and a CLEAR can never meet a store.
+``IRQ_STATUS.disarmed`` or ``IRQ_STATUS.halted`` is set when the drain ends.
+
+The tables keep their contents across DISARM and ARM. Each ARM starts a new
+sample sequence: the first sample taken after an ARM has no predecessor.
+
+Probe front end
+---------------
+
+On the sampling edge the bus is registered. The 64-bit vector is then built
+as follows, with the active configuration:
+
+- byte ``i`` (0 to 7) of the raw vector is bus lane ``LANE_SEL[i]``, that is
+  ``dbg_data_i[8*LANE_SEL[i] +: 8]``;
+- the vector is the raw vector AND ``VEC_MASK``;
+- the sample matches the user idle pattern when ``IDLE_CFG.user_idle_en`` is
+  set and ``((vector XOR IDLE_VALUE) AND IDLE_CARE) == 0``.
+
+The timestamp is a free-running 64-bit counter that is zero in the first
+cycle after the end of reset and increments on every edge. A sample's
+timestamp is the counter value in the cycle that ends with its sampling edge.
+``TIMESTAMP`` reads the counter.
+
+Identifiers and tables
+----------------------
+
+The dictionary, the transition table and the transaction directory share one
+d-left organization. Each has four banks probed in parallel, each bank with
+its own hash, four ways per set, and a small fully associative stash.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Key
+     - Banks x sets x ways
+     - Stash
+     - Index of way ``w`` in set ``s`` of bank ``b``
+     - Stash index of slot ``k``
+   * - Dictionary
+     - 64-bit vector
+     - 4 x 64 x 4
+     - 16
+     - ``b*256 + s*4 + w`` (0 to 1023)
+     - ``1024 + k``
+   * - Transitions
+     - ``{from_id, to_id}``, 22 bits, ``from_id`` high
+     - 4 x 256 x 4
+     - 32
+     - ``b*1024 + s*4 + w`` (0 to 4095)
+     - ``4096 + k``
+   * - Directory
+     - 44-bit signature and runaway flag
+     - 4 x 128 x 4
+     - 16
+     - ``b*512 + s*4 + w`` (0 to 2047)
+     - ``2048 + k``
+
+Hash
+~~~~
+
+Bit ``i`` of the set index in bank ``b`` of table ``t`` is the parity of
+``key AND M(t, b, i)``. The mask is ``splitmix64(t*4096 + b*256 + i)``
+truncated to the key width, where ``t`` is 1 for the dictionary, 2 for
+transitions and 3 for the directory (directory key: the signature only), and
+``splitmix64(x)`` is the usual finalizer::
+
+    z = x + 0x9E3779B97F4A7C15          (mod 2^64)
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EB
+    return z ^ (z >> 31)
+
+Placement
+~~~~~~~~~
+
+A lookup hits when a valid entry with the key is in any of the four
+candidate sets or in the stash. Keys are never duplicated and entries are
+never evicted or moved, so an index stays with its key until CLEAR.
+
+On a miss the key is inserted into the bank whose candidate set holds the
+fewest valid entries, the lowest bank on a tie, and into the lowest free way
+of that set. When all four candidate sets are full the key goes into the
+lowest free stash slot. When the stash is also full the insert fails.
+
+Every lookup sees every earlier insert. A new key that arrives on
+consecutive samples is inserted once, by its first sample.
+
+State IDs
+~~~~~~~~~
+
+A state ID is 11 bits: the dictionary index (0 to 1023, stash 1024 to 1039),
+or the overflow ID 2047. A sample whose vector cannot be inserted gets the
+overflow ID. The first failed insert sets ``STATUS.dict_full`` and
+``IRQ_STATUS.dict_full``.
+
+State dictionary
+----------------
+
+Every taken sample is looked up in the dictionary and inserted when absent.
+An insert by a taken sample raises the new-state source. The overflow ID is
+never a new state.
+
+Each state ID, the overflow ID included, has a 48-bit count of the taken
+samples with that ID. Counts saturate at 2^48-1. The sample whose count
+reaches 2^48-1 raises the state-saturation source, once. ``STATE_OVF`` reads
+the overflow ID's count.
+
+Transition recorder
+-------------------
+
+Runs are defined on state IDs. A run is a maximal sequence of consecutive
+taken samples of one arm with equal state ID, the overflow ID included.
+Each taken sample is one of:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+     - Transition key
+   * - first
+     - first sample taken after ARM
+     - none
+   * - change
+     - ID differs from the previous sample's ID
+     - ``{previous ID, ID}``
+   * - run start
+     - second sample of a run
+     - ``{ID, ID}`` (self-loop)
+   * - continuation
+     - third or later sample of a run
+     - ``{ID, ID}`` (self-loop)
+
+A change key never has equal IDs. A change or run-start sample looks its key
+up and inserts it when absent. The insert raises the new-transition source
+on that sample. A continuation sample adds to the self-loop found by its run
+start.
+
+Each transition has a 48-bit count, saturating at 2^48-1, of the samples
+that carried its key: one for a change sample, and one for every run-start
+and continuation sample of a self-loop, so a run of length ``L`` adds
+``L-1`` to its self-loop. The sample whose count reaches 2^48-1 raises the
+transition-saturation source, once. Later samples leave the count at 2^48-1
+and raise nothing.
+
+When the key of a change sample cannot be inserted, its occurrence is added to
+the 48-bit saturating transition-overflow counter (``TRANS_OVF``). When a
+self-loop cannot be inserted, every sample of its run after the first adds
+one, so the run adds ``L-1``. The first failed insert sets
+``STATUS.trans_full`` and ``IRQ_STATUS.trans_full``.
+
+While no count saturates and no count was preloaded, the transition counts
+plus ``TRANS_OVF`` equal the sum over all arms of (samples taken in the arm
+minus one), and for each state ID the counts of transitions leaving it equal
+the samples of that ID that were followed by another sample in the same arm.
+
+Each transition entry has a forbidden flag and a required flag, both zero for
+an entry inserted by a sample. A change sample whose key is present with the
+forbidden flag raises the forbidden source; a run-start sample whose
+self-loop is present and forbidden raises it, once for the run. The required
+flag is only stored and read back. Software preloads required transitions
+with count zero and looks for zero counts after the run.
+
+Transactions
+------------
+
+The idle detector sees run symbols, not samples. For the idle detector and
+compressor only, a run also ends where the sample's user idle match changes,
+so an idle and an active sample that both fold into the overflow ID never
+share a symbol. The transition recorder keeps its runs on state IDs alone.
+
+A sample is idle if it matches the user idle pattern or if its ID is in the
+learned idle table (up to eight IDs, read in ``IDLE_ID0`` to ``IDLE_ID7``).
+When ``IDLE_CFG.learn_en`` is set, a run that reaches ``IDLE_CFG.threshold``
+samples (C, 2 to 1023) while the table has room is learned as idle on that
+sample. The overflow ID is never learned. The table is emptied only by CLEAR
+and reset.
+
+A transaction opens on the first non-idle sample after an idle sample and
+closes on the next idle sample, including a sample that becomes idle by
+being learned. A run that becomes idle by learning is never handed to the
+compressor, so the closed transaction holds exactly the symbols before it. A
+transaction left with no symbol is discarded and counted in ``TXN_EMPTY``.
+Samples before the first idle sample after ARM belong to no transaction. The
+transaction open at DISARM or halt is abandoned and counted in
+``TXN_ABANDON``.
+
+The compressor turns the symbols of a transaction into 16-bit tokens:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Token
+     - Bits 15:14
+     - Payload
+   * - state
+     - 00
+     - bits 10:0 state ID
+   * - run
+     - 01
+     - bits 13:0 extra samples of the state just sent (run length minus one)
+   * - block
+     - 10
+     - bits 13:11 depth minus one (depth 2 to 8), bits 10:0 repeats after
+       the first occurrence
+
+A block of depth ``d`` repeats the previous ``d`` symbols; A B C B C B C D
+becomes A B C (2,2) D. Detection is greedy, shortest block first, over the
+last 16 symbols, with the maximum depth ``COMP_CFG.max_depth``. The exact
+compression rules, the run and repeat limits, and the token order are given
+in the compressor section, which the transaction work extends.
+
+A transaction that would pass 256 tokens while still open is cut at the last
+symbol boundary at or before 256 tokens and flagged runaway. Symbols after the
+cut are skipped until the next idle sample. The cut sample is the offending
+sample for the new-transaction source.
+
+A transaction is identified by its token content and its runaway flag. The
+directory is keyed by a 44-bit signature of its symbols, and every lookup,
+reservation compare and chain compare matches the runaway flag together with
+the signature, so a runaway never matches a complete transaction with the
+same tokens.
+
+At close the matcher looks the signature up and decides:
+
+- miss, and a directory way, enough pool chunks, a job slot and the ring
+  segment are all available: the transaction is new. It raises the
+  new-transaction source on its closing (or cut) sample and is stored with
+  count 1.
+- hit: the transaction is compared with the stored one and, when equal, its
+  count is incremented. No source is raised.
+- anything unavailable, or the token ring overflowed during the transaction:
+  the transaction is dropped and counted by reason (``DROP_JOBQ``,
+  ``DROP_RING``, ``DROP_DIR``, ``DROP_POOL``). Nothing else changes.
+
+When a compare fails the signatures collided. The matcher then compares with
+every stored entry of that signature and stores the transaction only if all
+compares fail. Such a late store writes an event record with the late source
+and raises ``IRQ_STATUS.late_txn``, but never drives ``trig_o``.
+
+A transaction count that reaches 2^48-1 sets ``STATUS.txn_sat`` and writes an
+event record with the transaction-saturation source.
+
+Sources, trigger and events
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Source
+     - Raised by
+   * - 0
+     - new state
+     - a taken sample that inserted its vector
+   * - 1
+     - new transition
+     - a change or run-start sample that inserted its key
+   * - 2
+     - forbidden
+     - a change sample on a forbidden key, a run start on a forbidden self-loop
+   * - 3
+     - state saturation
+     - the sample whose state count reaches 2^48-1
+   * - 4
+     - transition saturation
+     - the sample whose transition count reaches 2^48-1
+   * - 5
+     - new transaction
+     - the closing or cut sample of a transaction stored as new at close
+   * - 6
+     - late transaction
+     - a store after a signature collision (never a trigger)
+   * - 7
+     - transaction saturation
+     - a transaction count reaching 2^48-1 (never a trigger)
+
+The active ``TRIG_ENABLE`` selects the sources 0 to 5 that trigger,
+``EVT_ENABLE`` the sources that write event records, and ``IRQ_ENABLE`` the
+interrupt bits. ``IRQ_STATUS`` bits 0 to 7 are set by every raised source,
+whatever the other enables.
+
+Trigger
+~~~~~~~
+
+A sample with a trigger-enabled source fires at the 16th rising edge after
+its sampling edge. The trigger channel is free at that edge when ``trig_o``
+and ``trig_ack_i`` were both low in the cycle before it. A fire on a free
+channel sets ``trig_o`` at that edge, so ``trig_o`` is high from exactly 16
+cycles after the sampling edge. A fire on a busy channel is merged: it is
+counted once per sample in ``TRIG_MERGED`` and sets
+``IRQ_STATUS.trig_merged``. ``trig_o`` stays high until an edge at which
+``trig_ack_i`` is high, and falls at that edge. The channel is free again
+once ``trig_ack_i`` has been seen low with ``trig_o`` low.
+
+Event records
+~~~~~~~~~~~~~
+
+Every taken sample that raises at least one event-enabled source writes one
+128-bit record into the 64-entry event FIFO, in sample order. A record that
+finds the FIFO full is dropped and counted in ``EVT_DROPS``; the trigger does
+not depend on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127:124
+     - record type, 1 for an event
+   * - 123:116
+     - source bits (enabled sources only)
+   * - 115:105
+     - from ID: the previous sample's ID, or the sample's own ID when first
+   * - 104:94
+     - to ID: the sample's ID
+   * - 93:82
+     - directory index for sources 5 to 7, else zero
+   * - 81
+     - first sample after ARM
+   * - 80
+     - runaway flag for sources 5 to 7
+   * - 79:64
+     - zero
+   * - 63:0
+     - timestamp of the sample, or of the cycle the record was made for
+       sources 6 and 7
+
+A late or saturation record from the matcher is not tied to a sample. It
+waits in a holding register for the first cycle in which no sample record is
+written, and is then written (or dropped if the FIFO is full). Its from and to
+IDs are zero. While the holding register is full the matcher waits.
+
+Records leave the FIFO either by EVT_POP over APB, while the trace writer is
+disabled, or through the trace writer.
+
+Table access
+------------
+
+One table request runs at a time, shown in ``TBL_STATUS.busy``. It ends
+with ``TBL_STATUS.done`` and ``IRQ_STATUS.tbl_done``. No APB transfer waits
+for a table. A read reads the table selected by ``TBL_CTRL.table`` at
+``TBL_INDEX`` into ``TBL_DATA0`` to ``TBL_DATA7``. An index outside the
+table sets ``TBL_STATUS.error`` with code 1 and reads nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Valid indexes
+     - Data words
+   * - 0 state
+     - 0 to 1039, 2047
+     - DATA0, DATA1 vector; DATA2, DATA3 count (DATA3 bits 15:0); DATA4 bit 0
+       valid. Index 2047 reads the overflow count with valid set and vector
+       zero
+   * - 1 transition
+     - 0 to 4127
+     - DATA0 bits 10:0 from ID, 26:16 to ID; DATA1 bit 0 forbidden, bit 1
+       required, bit 31 valid; DATA2, DATA3 count
+   * - 2 directory
+     - 0 to 2063
+     - DATA0, DATA1 bits 11:0 signature; DATA2 bits 10:0 head chunk, 23:16
+       length minus one, bit 30 runaway, bit 31 valid; DATA3, DATA4 count
+   * - 3 chunk
+     - 0 to 2047
+     - DATA0, DATA1 tokens 0 to 3 (token 0 in DATA0 bits 15:0); DATA2 bits
+       10:0 next chunk
+
+A read taken while ARMED is a snapshot that may be one sample old. Read
+ports of their own serve reads and sweeps (a second copy of the
+per-sample key and count memories, written together with the first), and
+live counts are forwarded from the run registers, merge buffers and
+write-back registers, so a read always completes within 8 cycles in any
+state and traffic, and a read after DISARMED is exact.
+
+Preload
+~~~~~~~
+
+PRELOAD looks up ``PRE_FROM`` and ``PRE_TO`` (64-bit vectors as stored, after
+lane select and mask) in the dictionary and inserts each that is absent,
+without a source and with count zero. It then writes the transition
+``{from ID, to ID}`` with ``PRE_FLAGS`` and ``PRE_COUNT``, inserting it when
+absent and overwriting flags and count when present. Equal vectors preload a
+self-loop. Preloaded entries are known, so their first sighting raises no
+new-state or new-transition source.
+
+If either vector cannot be inserted, ``TBL_STATUS.error`` is set with code 2
+and the transition is not written; a vector already inserted stays. If the
+transition cannot be inserted, the error code is 3. A failed insert also sets
+the table's full status bit as a sample would.
+
+Trace writer
+------------
+
+The trace writer drains event records, and sweep records while a sweep runs,
+into a circular buffer of ``TRACE_SIZE`` bytes at ``TRACE_BASE`` in system
+memory. It writes 128-bit beats in INCR bursts of 1 to 16 beats (size 4,
+``awcache`` 0011, ``awprot`` 000, ``awlock`` 0, ``awqos`` 0, all strobes set)
+that never cross a 4 KB boundary or the buffer end, with up to four bursts
+outstanding. ``TRACE_WRPTR`` and ``TRACE_RDPTR`` are byte offsets into the
+buffer. The writer never writes the 16 bytes just before ``TRACE_RDPTR``, so
+the buffer is full when the write pointer is 16 bytes behind the read
+pointer. When event and sweep records are both waiting, they alternate.
+
+``TRACE_WRPTR`` advances only across bursts whose responses, and the
+responses of every earlier burst, came back OKAY. An error response (SLVERR
+or DECERR) sets ``TRACE_STATUS.error`` and ``IRQ_STATUS.trace_err`` and stops
+new bursts. Every outstanding burst issued after the failed one is treated
+as failed, whatever its response, and the records of every failed burst are
+counted in ``TRACE_LOST``. The next write address rewinds to the start of the
+first failed burst. Writing resumes there only when software has cleared the
+error and every burst issued before the stop has finished its data and
+returned its response, so no old burst can land on a slot written after the
+restart.
+
+``TRACE_STATUS.idle`` is set when no record waits and no burst is
+outstanding. ``IRQ_STATUS.trace_wmark`` is set when the unread bytes reach
+``TRACE_WMARK``. ``TRACE_BASE`` and ``TRACE_SIZE`` (multiples of 16 bytes,
+size 256 bytes or more) can be written only while the writer is disabled and
+idle.
+
+Sweep
+~~~~~
+
+A sweep writes one record for every valid entry of the selected table, in
+index order, then ``IRQ_STATUS.sweep_done``. Directory entries are followed
+by one record per chunk of their token chain.
+
+Register map
+------------
+
+All registers are 32 bits wide. A transfer to an address not listed, a write
+to a read-only register, or a write of an illegal value completes with
+``pslverr_o`` high and changes nothing. Writes honour ``pstrb_i``. ``CMD``
+reads as zero. A read of a ``_LO`` word latches the matching ``_HI`` word in
+one shared holding register, so a 64-bit or 48-bit value is read LO first and
+then HI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x475A4C41
+     -
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     -
+   * - 0x008
+     - CMD
+     - WO
+     - 0
+     - 0 ARM, 1 DISARM, 2 CLEAR, 3 PRELOAD, 4 TBL_READ, 5 EVT_POP,
+       6 SWEEP_START, 7 SWEEP_CANCEL, 8 TRACE_ERR_CLR
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - 1:0 state, 2 dict_full, 3 trans_full, 4 dir_full, 5 tbl_busy,
+       6 sweep_busy, 7 trace_idle, 8 trace_error, 9 txn_sat,
+       22:16 event FIFO level
+   * - 0x010
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - 0 to 7 sources, 8 dict_full, 9 trans_full, 10 dir_full, 11 cmd_err,
+       12 tbl_done, 13 halted, 14 disarmed, 15 evt_drop, 16 trig_merged,
+       17 txn_drop, 18 trace_err, 19 trace_wmark, 20 sweep_done
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - as IRQ_STATUS
+   * - 0x018
+     - ERROR
+     - RW1C
+     - 0
+     - 0 cmd_refused, 1 pop_empty
+   * - 0x020
+     - LANE_SEL_LO
+     - RW
+     - 0x03020100
+     - bits 8i+4:8i lane of vector byte i, i = 0 to 3
+   * - 0x024
+     - LANE_SEL_HI
+     - RW
+     - 0x07060504
+     - vector bytes 4 to 7
+   * - 0x028, 0x02C
+     - VEC_MASK_LO, _HI
+     - RW
+     - all ones
+     -
+   * - 0x030, 0x034
+     - IDLE_VALUE_LO, _HI
+     - RW
+     - 0
+     -
+   * - 0x038, 0x03C
+     - IDLE_CARE_LO, _HI
+     - RW
+     - 0
+     -
+   * - 0x040
+     - IDLE_CFG
+     - RW
+     - 0x00020010
+     - 9:0 threshold C (2 to 1023), 16 user_idle_en, 17 learn_en
+   * - 0x044
+     - COMP_CFG
+     - RW
+     - 8
+     - 3:0 max_depth (2 to 8)
+   * - 0x048
+     - TRIG_ENABLE
+     - RW
+     - 0x3F
+     - sources 0 to 5
+   * - 0x04C
+     - EVT_ENABLE
+     - RW
+     - 0xFF
+     - sources 0 to 7
+   * - 0x060
+     - TBL_CTRL
+     - RW
+     - 0
+     - 1:0 table
+   * - 0x064
+     - TBL_INDEX
+     - RW
+     - 0
+     - 12:0
+   * - 0x068
+     - TBL_STATUS
+     - RO
+     - 0
+     - 0 busy, 1 done, 2 error, 5:4 error code
+   * - 0x070 to 0x08C
+     - TBL_DATA0 to 7
+     - RO
+     - 0
+     - see Table access
+   * - 0x090, 0x094
+     - PRE_FROM_LO, _HI
+     - RW
+     - 0
+     -
+   * - 0x098, 0x09C
+     - PRE_TO_LO, _HI
+     - RW
+     - 0
+     -
+   * - 0x0A0
+     - PRE_FLAGS
+     - RW
+     - 0
+     - 0 forbidden, 1 required
+   * - 0x0A4, 0x0A8
+     - PRE_COUNT_LO, _HI
+     - RW
+     - 0
+     - HI bits 15:0
+   * - 0x0B0 to 0x0BC
+     - EVT_DATA0 to 3
+     - RO
+     - 0
+     - popped record, bits 31:0 in EVT_DATA0
+   * - 0x0C0
+     - EVT_STATUS
+     - RO
+     - 0
+     - 0 data valid, 14:8 FIFO level
+   * - 0x100, 0x104
+     - SAMPLES_LO, _HI
+     - RO
+     - 0
+     - samples taken
+   * - 0x108, 0x10C
+     - UNARMED_LO, _HI
+     - RO
+     - 0
+     - valid samples not taken
+   * - 0x110, 0x114
+     - TIMESTAMP_LO, _HI
+     - RO
+     - 0
+     -
+   * - 0x118
+     - STATES_USED
+     - RO
+     - 0
+     - valid dictionary entries, stash included
+   * - 0x11C
+     - TRANS_USED
+     - RO
+     - 0
+     - valid transition entries, stash included
+   * - 0x120, 0x124
+     - STATE_OVF_LO, _HI
+     - RO
+     - 0
+     - overflow ID count
+   * - 0x128, 0x12C
+     - TRANS_OVF_LO, _HI
+     - RO
+     - 0
+     - transition-overflow counter
+   * - 0x130
+     - TRIG_MERGED
+     - RO
+     - 0
+     - saturating
+   * - 0x134
+     - EVT_DROPS
+     - RO
+     - 0
+     - saturating
+   * - 0x140
+     - TXN_USED
+     - RO
+     - 0
+     - valid directory entries
+   * - 0x144 to 0x168
+     - TXN_NEW, TXN_KNOWN, TXN_EMPTY, TXN_ABANDON, TXN_RUNAWAY, DROP_JOBQ,
+       DROP_RING, DROP_DIR, DROP_POOL, TXN_LATE
+     - RO
+     - 0
+     - saturating 32-bit counters, one word each in this order
+   * - 0x16C
+     - POOL_FREE
+     - RO
+     - 2048
+     - free pool chunks
+   * - 0x180 to 0x19C
+     - IDLE_ID0 to 7
+     - RO
+     - 0
+     - 10:0 learned ID, 31 valid
+   * - 0x1C0
+     - TRACE_CTRL
+     - RW
+     - 0
+     - 0 enable
+   * - 0x1C4, 0x1C8
+     - TRACE_BASE_LO, _HI
+     - RW
+     - 0
+     - HI bits 15:0, bits 3:0 of LO read as zero
+   * - 0x1CC
+     - TRACE_SIZE
+     - RW
+     - 0x1000
+     - bytes
+   * - 0x1D0
+     - TRACE_RDPTR
+     - RW
+     - 0
+     - byte offset
+   * - 0x1D4
+     - TRACE_WRPTR
+     - RO
+     - 0
+     - byte offset
+   * - 0x1D8
+     - TRACE_WMARK
+     - RW
+     - 0x800
+     - bytes
+   * - 0x1DC
+     - TRACE_LOST
+     - RO
+     - 0
+     - records lost to errors
+   * - 0x1E0
+     - TRACE_STATUS
+     - RO
+     - 1
+     - 0 idle, 1 error, 3:2 last error response, 4 full
+   * - 0x1E4
+     - SWEEP_CTRL
+     - RW
+     - 0
+     - 1:0 table
+   * - 0x1E8
+     - SWEEP_STATUS
+     - RO
+     - 0
+     - 0 busy, 1 done, 2 cancelled
+
+Interrupt
+---------
+
+``irq_o`` is high in every cycle in which some bit is set in both
+``IRQ_STATUS`` and ``IRQ_ENABLE``. A status bit is set by its event and
+cleared by writing one to it; an event in the same cycle as the clear wins.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - the same new vector or key on consecutive samples
+     - inserted once, by the first sample; the later samples see it as known
+   * - a table read and a sample update of the same entry
+     - the read returns the value before or after that sample; after
+       DISARMED it is exact
+   * - preload and sample lookup
+     - cannot meet: preload runs only while not ARMED
+   * - an APB write of IRQ_STATUS or ERROR and a hardware set of the same bit
+     - the set wins
+   * - CLEAR and a transaction store
+     - cannot meet: DRAINING ends only when the matcher is empty
+   * - a sample record and a late matcher record in one cycle
+     - the sample record is written first
+   * - two trigger sources on one sample
+     - one trigger, one record with both source bits
+   * - ``halt_i`` and DISARM at one edge
+     - the DISARM is taken; the drain ends in DISARMED
+   * - an APB write to a shadow register while ARMED
+     - accepted; it takes effect at the next ARM
