@@ -12,6 +12,8 @@ module gz_ctrl
     input  logic [VecW-1:0]     pre_from_vec_i,
     input  logic [VecW-1:0]     pre_to_vec_i,
     input  logic                units_idle_i,
+    input  logic                tbl_busy_i,      // indirect read in progress
+    input  logic                sweep_busy_i,
     input  logic                pre_done_i,
     input  pre_status_e         pre_status_i,
     output run_state_e          state_o,
