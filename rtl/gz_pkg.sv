@@ -59,6 +59,7 @@ package gz_pkg;
   localparam int unsigned StgIdSlot = 5;    // classified ID slot out of gz_dict
   localparam int unsigned StgDictSrc = 8;   // dictionary source bundle
   localparam int unsigned StgTransSrc = 11; // transition source bundle
+  localparam int unsigned StgClose = 8;     // transaction close or cut record out of gz_comp
   localparam int unsigned StgTxnSrc = 14;   // new-transaction source
   localparam int unsigned StgTrig = 16;     // trig_o register
 
@@ -126,6 +127,23 @@ package gz_pkg;
     logic                runaway;
     logic [DirIdxW-1:0]  dir_index;
   } txn_evt_t;
+
+
+  // TRANSACTION HALF
+  typedef struct packed {
+    logic               valid;      // a transaction closed or was cut
+    logic [SigW-1:0]    signature;
+    logic [8:0]         tokens;     // 1 to 256
+    logic               runaway;
+  } txn_close_t;
+
+  typedef struct packed {
+    logic [MaxIdle-1:0]          idle_valid;
+    logic [MaxIdle-1:0][IdW-1:0] idle_id;
+    logic [31:0]                 txn_empty;
+    logic [31:0]                 txn_abandoned;
+    logic [31:0]                 txn_runaway;
+  } comp_stat_t;
 
   // EVENT SOURCES
   typedef enum int unsigned {
