@@ -443,6 +443,17 @@ and raises ``IRQ_STATUS.late_txn``, but never drives ``trig_o``.
 A transaction count that reaches 2^48-1 sets ``STATUS.txn_sat`` and writes an
 event record with the transaction-saturation source.
 
+Compressor
+~~~~~~~~~~
+
+The compressor takes one run symbol (state ID, run length) at a time and
+emits tokens in transaction order, at most one per cycle.
+
+Matcher
+~~~~~~~
+
+The matcher holds the token ring, the directory and the token pool.
+
 Sources, trigger and events
 ---------------------------
 
