@@ -1,0 +1,174 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who had only the requirements and the plan. They worked concrete cases
+through it and recomputed its budgets. A second review of the plan added the
+cases C1 to C5. Each finding below held for the plan as it was then. The
+table gives the failing case, its severity, the fix now in the design (or the
+reason for none) and the test or run that covers it. A test marked "not
+built" covers a part that does not exist in the RTL yet; its rule is in the
+specification and the case is in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Random keys into a plain 4 x 256 x 4 d-left transition table fail
+       their first insert at about 86% fill on average (78.7% worst of 400
+       trials), short of the 90% target. The dictionary and directory fail
+       near 88% and 87%.
+     - serious
+     - Every d-left table has a fully associative stash searched in the same
+       cycle: 32 entries for transitions, 16 for the dictionary and the
+       directory.
+     - ``fill`` (top level, several seeds, prints both figures)
+   * - R2
+     - With 8-token chunks and a chunk-aligned head the pool holds only 1,024
+       short transactions while directory ways sit empty.
+     - serious
+     - 4-token chunks, 2,048 of them, with 11-bit heads and links.
+     - ``match_unit_pool2048`` (not built at the top level)
+   * - R3
+     - A new transaction X, a short idle gap, then X again: the second close
+       reads the directory row before the first store writes it, so X is
+       stored twice with two triggers.
+     - serious
+     - A reservation CAM keeps each entry until its row write is older than
+       the lookup pipeline, and closes in flight compare with each other.
+     - ``match_unit_gaps`` (not built at the top level)
+   * - R4
+     - With a narrow signature, X and Y collide. Y fails its compare against
+       X and is stored, and later Y closes can be stored again. A trigger
+       raised at store time would also miss the 16-cycle point.
+     - serious
+     - On a failed compare the engine looks the signature up again and
+       compares against every entry with it, storing only if all fail. The
+       late store writes a flagged record and raises the interrupt, never
+       ``trig_o``.
+     - ``match_unit_collide`` (not built at the top level)
+   * - R5
+     - P A A A Q with A to A unable to insert: the overflow counter adds the
+       run length instead of the self-loop occurrences, so counts plus
+       overflow exceed samples minus one.
+     - serious
+     - A failed self-loop adds one per run-start and continuation sample.
+     - ``corner`` (failed self-loops after the table fills), ``trans_unit``
+   * - R6
+     - Dictionary full, samples K U U V W K K with U, V, W unknown: runs
+       classified by vector make (O, O) both a self-loop and a change key,
+       and a stale write-back lands over a newer count.
+     - serious
+     - Runs are defined on state IDs; a change key never has equal IDs
+       (asserted); a pending write-back retires when any count write hits
+       its index.
+     - ``corner`` (dictionary full, unknown states mixed with repeats)
+   * - R7
+     - A runaway cut inside a symbol leaves no signature snapshot that
+       matches the stored tokens, and a failed partial block match can
+       release up to 15 symbols at once.
+     - serious
+     - The cut falls on the last symbol boundary at or before 256 tokens;
+       the signature keeps one snapshot per symbol across the window.
+     - ``comp_unit_runaway`` (not built at the top level)
+   * - R8
+     - Reset during a burst with the interconnect not reset: stale responses
+       underflow the outstanding count or set a false error.
+     - serious
+     - The specification requires the AXI subordinate to be reset with the
+       block; DISARM and the trace-idle bit give a graceful stop.
+     - not built (trace writer)
+   * - R9
+     - Bursts k to k+2 outstanding and B(k) is SLVERR: software reads stale
+       data or later records vanish uncounted.
+     - serious
+     - The visible write pointer advances only across contiguous OKAY
+       bursts; later outstanding bursts count as failed and lost; the
+       address rewinds to the first failed burst.
+     - not built (trace writer)
+   * - R10
+     - A B A B chatter makes every sample a change, so a sweep or table read
+       started during it never advances; sweep reads also missed live run
+       counts.
+     - minor
+     - Reads and sweeps use a second copy of the per-sample key and count
+       memories, and forward live counts (see C2).
+     - ``reads_chatter``
+   * - R11
+     - The 8-bit directory length field cannot hold 256.
+     - minor
+     - The field stores length minus one.
+     - ``comp_unit_runaway`` and ``match_unit`` (not built at the top level)
+   * - R12
+     - A late collision record and a sample record reach the one-port event
+       FIFO in the same cycle.
+     - minor
+     - A holding register takes the late record; the sample record is
+       written first.
+     - ``trig_unit`` (holding register against records every cycle)
+   * - R13
+     - I B B with C = 2: B is learned on its second sample and closes a
+       transaction with no symbols.
+     - minor
+     - Empty transactions are discarded and counted.
+     - ``comp_unit_c2`` (not built at the top level)
+   * - R14
+     - A directory row in one-port memory without a write mask: an insert
+       from a stale row read wipes a neighbour way.
+     - minor
+     - One one-port macro per bank and way, so an insert writes one way.
+     - ``match_unit_sameset`` (not built at the top level)
+   * - C1
+     - Two new transactions close just before DISARM. DRAINING ends once the
+       sample pipeline is empty while their stores are still queued, so a
+       sweep reads a reserved entry without its tokens, or CLEAR empties the
+       table and the store then writes into it.
+     - serious
+     - DRAINING (and the way into HALTED) ends only when the idle detector,
+       compressor, token ring, job queue and matcher engine are empty.
+     - specification rule; ``drain_txn`` in the test plan (not built)
+   * - C2
+     - A B A B chatter for hours: the dictionary key memories are read on
+       every sample, and with probability 15/16 some transition key half is
+       read on every cycle, so state and transition sweeps and table reads
+       stall for as long as the chatter lasts.
+     - serious
+     - A second copy of the per-sample key and count memories, written with
+       the first, serves only reads and sweeps, so a read completes within a
+       fixed bound in any traffic.
+     - ``reads_chatter``
+   * - C3
+     - After an error, software clears it while older bursts with other IDs
+       are still outstanding. New bursts reuse their slots and an old burst
+       can land after a new one, so counted-lost records reappear and new
+       records vanish.
+     - serious
+     - Writing resumes only when the error is cleared and every burst issued
+       before the stop has finished its data and returned its response.
+     - specification rule; ``trace_err_resume`` in the test plan (not built)
+   * - C4
+     - A runaway whose 256 tokens equal a stored complete transaction hits
+       its signature, queues a compare that fails on the runaway flag and is
+       stored late, so the new transaction never triggers.
+     - serious
+     - The runaway flag is part of the key in the directory lookup, the
+       reservation CAM, the in-flight compare and the engine's repeated
+       lookup.
+     - specification rule; ``match_unit_runaway_key`` (not built at the top
+       level)
+   * - C5
+     - An idle and an active vector both fold into the overflow ID: I I I X B
+       J gives one symbol (2047, 4) that starts inside the idle gap, so the
+       same transaction is stored again for every idle length, and in J A X
+       I the last symbol is lost.
+     - serious
+     - For the idle detector and compressor a run also ends where the idle
+       match changes; the transition recorder keeps runs on state IDs.
+     - specification rule; ``comp_unit_ovf_idle`` (not built at the top
+       level)
