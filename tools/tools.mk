@@ -1,0 +1,28 @@
+SYNTH_VERSION = gatesyn --version
+SIM_VERSION = poppy --version
+
+# ELABORATION CHECK
+# Latches, combinational loops, undriven and multiply driven nets are refused.
+# The macro models are read as trusted sources and kept as black boxes.
+ELAB = gatesyn lint \
+  --top $(TOP) \
+  --rules chip \
+  --no-latches \
+  $(foreach macro,$(MACROS),--ours rtl/macros/$(macro).sv --blackbox $(macro)) \
+  -f $(RTL_F)
+
+# SYNTHESIS
+SYNTH = tools/synth.sh $(BUILD)/synth \
+  top=$(TOP) \
+  filelist=$(RTL_F) \
+  sdc=$(SDC) \
+  libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
+  lefs="$(TECH_LEF) $(CELL_LEF) $(MACRO_LEFS)" \
+  dont_use="$(DONT_USE)" \
+  threads=$(JOBS)
+
+# SIMULATOR
+# Templates for scripts/run_tests.py: one build (elaboration) per testbench,
+# then one run per test.
+export GZ_SIM_BUILD = poppy elab -f {filelist} --top {top}
+export GZ_SIM_RUN = poppy sim -f {filelist} --top {top} --seed {seed}
