@@ -104,11 +104,19 @@ module gz_ram_1p #(
       end
     end
 
-    assign rdata_o = row_rdata[row_q][Width-1:0];
+    if (Rows > 1) begin : g_rowmux
+      assign rdata_o = row_rdata[row_q][Width-1:0];
+    end else begin : g_norowmux
+      logic unused_row;
+      assign unused_row = ^row_q;
+      assign rdata_o = row_rdata[0][Width-1:0];
+    end
 
   end
 
   `GZ_ASSERT_INIT(a_depth_fits, Depth <= (1 << AddrW))
-  `GZ_ASSERT(a_addr_range, req_i |-> (addr_i < AddrW'(Depth)))
+  if (Depth < (1 << AddrW)) begin : g_range_check
+    `GZ_ASSERT(a_addr_range, req_i |-> (addr_i < AddrW'(Depth)))
+  end
 
 endmodule

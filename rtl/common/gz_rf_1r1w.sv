@@ -103,12 +103,20 @@ module gz_rf_1r1w #(
       end
     end
 
-    assign rdata_o = row_rdata[rrow_q][Width-1:0];
+    if (Rows > 1) begin : g_rowmux
+      assign rdata_o = row_rdata[rrow_q][Width-1:0];
+    end else begin : g_norowmux
+      logic unused_rrow;
+      assign unused_rrow = ^rrow_q;
+      assign rdata_o = row_rdata[0][Width-1:0];
+    end
 
   end
 
   `GZ_ASSERT_INIT(a_depth_fits, Depth <= (1 << AddrW))
-  `GZ_ASSERT(a_raddr_range, re_i |-> (raddr_i < AddrW'(Depth)))
-  `GZ_ASSERT(a_waddr_range, we_i |-> (waddr_i < AddrW'(Depth)))
+  if (Depth < (1 << AddrW)) begin : g_range_check
+    `GZ_ASSERT(a_raddr_range, re_i |-> (raddr_i < AddrW'(Depth)))
+    `GZ_ASSERT(a_waddr_range, we_i |-> (waddr_i < AddrW'(Depth)))
+  end
 
 endmodule

@@ -1,0 +1,85 @@
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+
+TOP := gz_ela
+RTL_F := rtl/gz_ela.f
+RTL_SIM_F := rtl/gz_ela_sim.f
+SDC := syn/gz_ela.sdc
+BUILD := build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+LINT_TOPS ?= $(TOP)
+
+MACROS := \
+  fakeregfile_64x64 \
+  fakeregfile_128x64 \
+  fakeram7_128x64 \
+  fakeram_256x128 \
+  fakeram_256x64 \
+  fakeram7_2048x39
+
+# PDK
+# ASAP7 slow corner (SS), regular threshold cells, as in the layout flow.
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SLOW_LIBS := \
+  $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
+TECH_LEF := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
+CELL_LEF := $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+MACRO_LEFS := $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+include tools/tools.mk
+
+.PHONY: ci lint lint-verilator lint-slang test elab synth versions clean
+
+ci: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@mkdir -p $(BUILD)/lint
+	@for top in $(LINT_TOPS); do \
+	  echo "verilator lint: $$top"; \
+	  verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_SIM_F) \
+	    --top-module $$top 2>&1 | tee $(BUILD)/lint/verilator_$$top.log; \
+	done
+
+lint-slang:
+	@mkdir -p $(BUILD)/lint
+	@for top in $(LINT_TOPS); do \
+	  echo "slang lint: $$top"; \
+	  slang -Wextra -Werror -f rtl/lint/slang.f -f $(RTL_SIM_F) --top $$top \
+	    2>&1 | tee $(BUILD)/lint/slang_$$top.log; \
+	done
+
+# TESTS
+test:
+	$(PYTHON) scripts/run_tests.py -j $(JOBS)
+
+# ELABORATION CHECK
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB) 2>&1 | tee $(BUILD)/elab/elab.log
+
+# SYNTHESIS
+synth:
+	$(SYNTH)
+
+versions:
+	@verilator --version
+	@slang --version
+	@$(PYTHON) --version
+	@$(SYNTH_VERSION)
+	@$(SIM_VERSION)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,35 @@
+export DESIGN_NAME = gz_ela
+export PLATFORM = asap7
+
+GZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# SOURCES
+# The file list of the shipped build, without its comments and options.
+export VERILOG_FILES = $(addprefix $(GZ_ROOT)/,$(filter %.sv,$(shell sed 's@//.*@@' $(GZ_ROOT)/rtl/gz_ela.f)))
+export VERILOG_INCLUDE_DIRS = $(GZ_ROOT)/rtl
+export SYNTH_HDL_FRONTEND = slang
+export SDC_FILE = $(GZ_ROOT)/syn/gz_ela.sdc
+
+# MACROS
+GZ_MACROS = \
+  fakeregfile_64x64 \
+  fakeregfile_128x64 \
+  fakeram7_128x64 \
+  fakeram_256x128 \
+  fakeram_256x64 \
+  fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(GZ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(GZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# The macros have one Liberty view, which serves both corners.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
