@@ -1,0 +1,422 @@
+// Trace writer: AXI4 burst writer of 128-bit records into a circular buffer.
+module gz_trace
+  import gz_pkg::*;
+#(
+    parameter int unsigned AxiAddrW = 48,
+    parameter int unsigned AxiIdW = 4
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  trace_cfg_t          cfg_i,
+    input  logic                err_clr_i,
+
+    // event records
+    output logic                evt_pop_o,
+    input  logic                evt_empty_i,
+    input  logic                evt_data_valid_i,
+    input  logic [RecW-1:0]     evt_data_i,
+
+    // sweep records
+    input  logic                swp_valid_i,
+    output logic                swp_ready_o,
+    input  logic [RecW-1:0]     swp_data_i,
+
+    // AXI4 write manager
+    output logic [AxiIdW-1:0]   awid_o,
+    output logic [AxiAddrW-1:0] awaddr_o,
+    output logic [7:0]          awlen_o,
+    output logic                awvalid_o,
+    input  logic                awready_i,
+    output logic [RecW-1:0]     wdata_o,
+    output logic                wlast_o,
+    output logic                wvalid_o,
+    input  logic                wready_i,
+    input  logic [AxiIdW-1:0]   bid_i,
+    input  logic [1:0]          bresp_i,
+    input  logic                bvalid_i,
+    output logic                bready_o,
+
+    output logic                idle_o,
+    output logic                error_o,
+    output logic [1:0]          resp_o,
+    output logic                full_o,
+    output logic                err_pulse_o,
+    output logic                wmark_pulse_o,
+    output logic [31:0]         wrptr_o,
+    output logic [31:0]         lost_o
+);
+
+  `include "gz_assert.svh"
+
+  localparam int unsigned BufDepth = 32;
+  localparam int unsigned BufCntW = $clog2(BufDepth + 1);
+  localparam int unsigned MaxBurst = 16;
+  localparam int unsigned Slots = 4;
+  localparam int unsigned SlotW = 2;
+  localparam int unsigned LenW = 5;  // 1 to 16 beats
+  localparam int unsigned FlushWait = 8;
+  localparam int unsigned BeatBytes = 16;
+
+  typedef struct packed {
+    logic [31:0]     offset;
+    logic [LenW-1:0] beats;
+  } burst_t;
+
+  // BEAT BUFFER
+  logic              buf_push;
+  logic [RecW-1:0]   buf_push_data;
+  logic              buf_pop;
+  logic              buf_valid;
+  logic [RecW-1:0]   buf_data;
+  logic [BufCntW-1:0] buf_count;
+  logic              buf_ready;
+  logic              buf_in_ready;
+
+  // record intake
+  logic              pop_pending_q;       // one event pop in flight
+  logic              take_evt;
+  logic              take_swp;
+  logic              last_was_evt_q;
+  logic [BufCntW-1:0] reserved;
+
+  // unassigned beats and burst formation
+  logic [BufCntW-1:0] unassigned_q;
+  logic [BufCntW-1:0] unassigned_d;
+  logic [3:0]        wait_q;
+  logic [31:0]       next_off_q;          // byte offset of the next burst
+  logic              aw_pending_q;
+  burst_t            aw_burst_q;
+  logic [SlotW-1:0]  aw_slot_q;
+  logic              issue;
+  logic [LenW-1:0]   issue_beats;
+
+  // outstanding bursts
+  logic [Slots-1:0]         slot_valid_q;
+  logic [Slots-1:0]         slot_done_q;
+  logic [Slots-1:0]         slot_err_q;
+  burst_t [Slots-1:0]       slot_burst_q;
+  logic [SlotW-1:0]         head_q;       // oldest outstanding, in issue order
+  logic [SlotW-1:0]         tail_q;       // next slot to issue
+  logic [SlotW:0]           outstanding_q;
+
+  // write data channel
+  logic [LenW-1:0]   w_left_q;            // beats left in the current W burst
+  logic [SlotW:0]    w_bursts_q;          // bursts issued on AW whose data is not sent
+  logic [Slots-1:0][LenW-1:0] w_len_q;
+  logic [SlotW-1:0]  w_rd_q;
+  logic [SlotW-1:0]  w_wr_q;
+
+  // error and pointers
+  logic              error_q;
+  logic              failing_q;           // retiring bursts after an error
+  logic              rewind_valid_q;
+  logic [31:0]       rewind_off_q;
+  logic [31:0]       wrptr_q;
+  logic [31:0]       lost_q;
+  logic [1:0]        resp_q;
+  logic              wmark_hit_q;
+  logic              stopped;
+  logic              enable_q;
+  logic              restart;
+
+  // SPACE
+  // Offsets are kept below the buffer size, so one conditional add replaces the modulo.
+  logic [32:0] space_raw;
+  logic [31:0] space_bytes;
+  logic [31:0] to_end_bytes;
+  logic [12:0] to_page_bytes;
+  logic [AxiAddrW-1:0] next_addr;
+  logic [31:0] beats_space;
+  logic [31:0] beats_end;
+  logic [8:0]  beats_page;
+  logic [LenW-1:0] beats_limit;
+  logic [32:0] unread_raw;
+  logic [31:0] unread_bytes;
+
+  assign next_addr = cfg_i.base[AxiAddrW-1:0] + AxiAddrW'(next_off_q);
+  assign space_raw = {1'b0, cfg_i.rdptr} - {1'b0, next_off_q} - 33'd16;
+  assign space_bytes = space_raw[32] ? (space_raw[31:0] + cfg_i.size) : space_raw[31:0];
+  assign to_end_bytes = cfg_i.size - next_off_q;
+  assign to_page_bytes = 13'd4096 - {1'b0, next_addr[11:0]};
+  assign beats_space = space_bytes >> 4;
+  assign beats_end = to_end_bytes >> 4;
+  assign beats_page = to_page_bytes[12:4];
+
+  always_comb begin
+    beats_limit = LenW'(MaxBurst);
+    if (beats_space < 32'(beats_limit)) beats_limit = LenW'(beats_space);
+    if (beats_end < 32'(beats_limit)) beats_limit = LenW'(beats_end);
+    if (32'(beats_page) < 32'(beats_limit)) beats_limit = LenW'(beats_page);
+  end
+
+  assign unread_raw = {1'b0, wrptr_q} - {1'b0, cfg_i.rdptr};
+  assign unread_bytes = unread_raw[32] ? (unread_raw[31:0] + cfg_i.size) : unread_raw[31:0];
+
+  // Enabling the writer starts the buffer over at offset zero.
+  assign restart = cfg_i.enable && !enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= cfg_i.enable;
+    end
+  end
+
+  // RECORD INTAKE
+  // Event and sweep records alternate when both wait; a beat slot is reserved before an
+  // event pop, because the record arrives a cycle or two later.
+  assign reserved = buf_count + BufCntW'(pop_pending_q);
+  assign buf_ready = reserved < BufCntW'(BufDepth - 1);
+
+  always_comb begin
+    take_evt = 1'b0;
+    take_swp = 1'b0;
+    if (cfg_i.enable && buf_ready && !pop_pending_q) begin
+      if (!evt_empty_i && swp_valid_i) begin
+        take_evt = !last_was_evt_q;
+        take_swp = last_was_evt_q;
+      end else begin
+        take_evt = !evt_empty_i;
+        take_swp = swp_valid_i;
+      end
+    end
+  end
+
+  assign evt_pop_o = take_evt;
+  assign swp_ready_o = take_swp;
+  assign buf_push = evt_data_valid_i && pop_pending_q || take_swp;
+  assign buf_push_data = take_swp ? swp_data_i : evt_data_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_pending_q <= 1'b0;
+      last_was_evt_q <= 1'b0;
+    end else begin
+      if (take_evt) begin
+        pop_pending_q <= 1'b1;
+      end else if (evt_data_valid_i) begin
+        pop_pending_q <= 1'b0;
+      end
+      if (take_evt) begin
+        last_was_evt_q <= 1'b1;
+      end else if (take_swp) begin
+        last_was_evt_q <= 1'b0;
+      end
+    end
+  end
+
+  gz_fifo #(
+      .Width(RecW),
+      .Depth(BufDepth)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (buf_push),
+      .in_ready_o (buf_in_ready),
+      .in_data_i  (buf_push_data),
+      .out_valid_o(buf_valid),
+      .out_ready_i(buf_pop),
+      .out_data_o (buf_data),
+      .count_o    (buf_count)
+  );
+
+  // BURST FORMATION
+  // A burst goes out once 16 beats wait or the oldest waiting beat has waited FlushWait cycles.
+  assign stopped = error_q || failing_q || rewind_valid_q || |(slot_valid_q & slot_err_q);
+  assign issue = !aw_pending_q && !stopped && !restart && (outstanding_q < (SlotW + 1)'(Slots)) &&
+                 (unassigned_q != '0) && (beats_limit != '0) &&
+                 ((unassigned_q >= BufCntW'(MaxBurst)) || (wait_q >= 4'(FlushWait)) ||
+                  (BufCntW'(beats_limit) <= unassigned_q));
+  assign issue_beats = (BufCntW'(beats_limit) < unassigned_q) ? beats_limit : LenW'(unassigned_q);
+
+  always_comb begin
+    unassigned_d = unassigned_q + BufCntW'(buf_push);
+    if (issue) begin
+      unassigned_d = unassigned_d - BufCntW'(issue_beats);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unassigned_q <= '0;
+      wait_q <= '0;
+      aw_pending_q <= 1'b0;
+      aw_burst_q <= '0;
+      aw_slot_q <= '0;
+      next_off_q <= '0;
+    end else begin
+      unassigned_q <= unassigned_d;
+      if (unassigned_d == '0 || issue) begin
+        wait_q <= '0;
+      end else if (wait_q != 4'hF) begin
+        wait_q <= wait_q + 4'd1;
+      end
+
+      if (issue) begin
+        aw_pending_q <= 1'b1;
+        aw_burst_q <= '{offset: next_off_q, beats: issue_beats};
+        aw_slot_q <= tail_q;
+        next_off_q <= (next_off_q + 32'(issue_beats) * BeatBytes == cfg_i.size) ? '0 :
+                      next_off_q + 32'(issue_beats) * BeatBytes;
+      end else if (awvalid_o && awready_i) begin
+        aw_pending_q <= 1'b0;
+      end
+
+      // rewind once every burst issued before the stop has answered and the error is cleared
+      if (rewind_valid_q && !error_q && outstanding_q == '0 && w_bursts_q == '0) begin
+        next_off_q <= rewind_off_q;
+      end
+      if (restart) begin
+        next_off_q <= '0;
+      end
+    end
+  end
+
+  assign awvalid_o = aw_pending_q;
+  assign awid_o = AxiIdW'(aw_slot_q);
+  assign awaddr_o = cfg_i.base[AxiAddrW-1:0] + AxiAddrW'(aw_burst_q.offset);
+  assign awlen_o = 8'(aw_burst_q.beats - LenW'(1));
+
+  // WRITE DATA
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_left_q <= '0;
+      w_bursts_q <= '0;
+      w_len_q <= '0;
+      w_rd_q <= '0;
+      w_wr_q <= '0;
+    end else begin
+      if (awvalid_o && awready_i) begin
+        w_len_q[w_wr_q] <= aw_burst_q.beats;
+        w_wr_q <= w_wr_q + 1'b1;
+      end
+      if (w_left_q == '0 && w_bursts_q != '0) begin
+        w_left_q <= w_len_q[w_rd_q];
+        w_rd_q <= w_rd_q + 1'b1;
+      end else if (wvalid_o && wready_i) begin
+        w_left_q <= w_left_q - 1'b1;
+      end
+      w_bursts_q <= w_bursts_q + (SlotW + 1)'(awvalid_o && awready_i) -
+                    (SlotW + 1)'(w_left_q == '0 && w_bursts_q != '0);
+    end
+  end
+
+  assign wvalid_o = (w_left_q != '0) && buf_valid;
+  assign wdata_o = buf_data;
+  assign wlast_o = (w_left_q == LenW'(1));
+  assign buf_pop = wvalid_o && wready_i;
+
+  // RESPONSES
+  assign bready_o = 1'b1;
+
+  logic retire;
+  logic retire_ok;
+
+  assign retire = slot_valid_q[head_q] && slot_done_q[head_q];
+  assign retire_ok = retire && !slot_err_q[head_q] && !failing_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      slot_done_q <= '0;
+      slot_err_q <= '0;
+      slot_burst_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      outstanding_q <= '0;
+      error_q <= 1'b0;
+      failing_q <= 1'b0;
+      rewind_valid_q <= 1'b0;
+      rewind_off_q <= '0;
+      wrptr_q <= '0;
+      lost_q <= '0;
+      resp_q <= '0;
+    end else begin
+      if (issue) begin
+        slot_valid_q[tail_q] <= 1'b1;
+        slot_done_q[tail_q] <= 1'b0;
+        slot_err_q[tail_q] <= 1'b0;
+        slot_burst_q[tail_q] <= '{offset: next_off_q, beats: issue_beats};
+        tail_q <= tail_q + 1'b1;
+      end
+
+      if (bvalid_i && bready_o) begin
+        slot_done_q[SlotW'(bid_i)] <= 1'b1;
+        if (bresp_i[1]) begin
+          slot_err_q[SlotW'(bid_i)] <= 1'b1;
+          error_q <= 1'b1;
+          resp_q <= bresp_i;
+        end
+      end
+
+      if (retire) begin
+        slot_valid_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+        if (retire_ok) begin
+          wrptr_q <= (wrptr_q + 32'(slot_burst_q[head_q].beats) * BeatBytes == cfg_i.size) ? '0 :
+                     wrptr_q + 32'(slot_burst_q[head_q].beats) * BeatBytes;
+        end else begin
+          if (!failing_q) begin
+            rewind_off_q <= slot_burst_q[head_q].offset;
+            rewind_valid_q <= 1'b1;
+          end
+          failing_q <= 1'b1;
+          lost_q <= (lost_q > ~32'(slot_burst_q[head_q].beats)) ? '1 :
+                    lost_q + 32'(slot_burst_q[head_q].beats);
+        end
+      end
+
+      outstanding_q <= outstanding_q + (SlotW + 1)'(issue) - (SlotW + 1)'(retire);
+
+      // the failing run ends with the last outstanding burst
+      if (failing_q && outstanding_q == '0 && !issue) begin
+        failing_q <= 1'b0;
+      end
+
+      if (err_clr_i) begin
+        error_q <= 1'b0;
+      end
+      if (restart) begin
+        wrptr_q <= '0;
+      end
+      if (rewind_valid_q && !error_q && outstanding_q == '0 && w_bursts_q == '0) begin
+        rewind_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // WATERMARK
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wmark_hit_q <= 1'b0;
+    end else begin
+      wmark_hit_q <= cfg_i.enable && (cfg_i.wmark != '0) && (unread_bytes >= cfg_i.wmark);
+    end
+  end
+
+  assign wmark_pulse_o = cfg_i.enable && (cfg_i.wmark != '0) && (unread_bytes >= cfg_i.wmark) &&
+                         !wmark_hit_q;
+  assign err_pulse_o = bvalid_i && bready_o && bresp_i[1] && !error_q;
+  assign error_o = error_q;
+  assign resp_o = resp_q;
+  assign full_o = cfg_i.enable && (space_bytes < 32'(BeatBytes));
+  assign wrptr_o = wrptr_q;
+  assign lost_o = lost_q;
+  assign idle_o = !buf_valid && !pop_pending_q && (outstanding_q == '0) && !aw_pending_q &&
+                  (w_bursts_q == '0) && (w_left_q == '0);
+
+  logic unused_trace;
+  assign unused_trace = ^{bid_i, to_page_bytes[3:0], next_addr[AxiAddrW-1:12], buf_in_ready};
+
+  // ASSERTIONS
+  `GZ_ASSERT(a_buf_room, buf_push |-> buf_in_ready)
+  `GZ_ASSERT(a_aw_stable, awvalid_o && !awready_i |=> awvalid_o && $stable(awaddr_o) && $stable(awlen_o))
+  `GZ_ASSERT(a_w_stable, wvalid_o && !wready_i |=> wvalid_o && $stable(wdata_o) && $stable(wlast_o))
+  `GZ_ASSERT(a_b_known_slot, bvalid_i |-> slot_valid_q[SlotW'(bid_i)] && !slot_done_q[SlotW'(bid_i)])
+  `GZ_ASSERT(a_outstanding_range, outstanding_q <= (SlotW + 1)'(Slots))
+  `GZ_ASSERT(a_no_4k_cross, awvalid_o |-> ({1'b0, awaddr_o[11:0]} + {1'b0, awlen_o, 4'h0} + 13'd16 <= 13'd4096))
+  `GZ_ASSERT(a_unassigned_bound, unassigned_q <= buf_count + BufCntW'(buf_push))
+
+endmodule
