@@ -188,9 +188,9 @@ module gz_ela
       .chunk_rd_index_o (chunk_rd_index),
       .chunk_rd_ack_i   (chunk_rd_ack),
       .chunk_rd_data_i  (chunk_rd_data),
-      .evt_pop_o        (evt_pop),
+      .evt_pop_o        (regs_evt_pop),
       .evt_empty_i      (evt_empty),
-      .evt_data_valid_i (evt_data_valid),
+      .evt_data_valid_i (regs_evt_data_valid),
       .evt_data_i       (evt_data),
       .trace_cfg_o      (trace_cfg),
       .trace_err_clr_o  (trace_err_clr),
@@ -220,7 +220,7 @@ module gz_ela
       .pre_to_vec_i    (pre_to_vec),
       .units_idle_i    (units_idle),
       .tbl_busy_i      (tbl_busy),
-      .sweep_busy_i    (trace_stat.sweep_busy),
+      .sweep_busy_i    (sweep_busy),
       .pre_done_i      (pre_done_trans),
       .pre_status_i    (pre_status_trans),
       .state_o         (run_state),
@@ -264,9 +264,9 @@ module gz_ela
       .clear_i   (clear),
       .slot_o    (id_slot),
       .src_o     (dict_src),
-      .rd_req_i  (state_rd_req),
-      .rd_index_i(state_rd_index),
-      .rd_ack_o  (state_rd_ack),
+      .rd_req_i  (unit_state_req),
+      .rd_index_i(unit_state_index),
+      .rd_ack_o  (unit_state_ack),
       .rd_data_o (state_rd_data),
       .idle_o    (dict_idle),
       .stat_o    (dict_stat)
@@ -281,9 +281,9 @@ module gz_ela
       .pre_done_o  (pre_done_trans),
       .pre_status_o(pre_status_trans),
       .src_o       (trans_src),
-      .rd_req_i    (trans_rd_req),
-      .rd_index_i  (trans_rd_index),
-      .rd_ack_o    (trans_rd_ack),
+      .rd_req_i    (unit_trans_req),
+      .rd_index_i  (unit_trans_index),
+      .rd_ack_o    (unit_trans_ack),
       .rd_data_o   (trans_rd_data),
       .idle_o      (trans_idle),
       .stat_o      (trans_stat)
@@ -302,13 +302,13 @@ module gz_ela
       .src_o           (txn_src),
       .evt_o           (txn_evt),
       .evt_ready_i     (txn_evt_ready),
-      .dir_rd_req_i    (dir_rd_req),
-      .dir_rd_index_i  (dir_rd_index),
-      .dir_rd_ack_o    (dir_rd_ack),
+      .dir_rd_req_i    (unit_dir_req),
+      .dir_rd_index_i  (unit_dir_index),
+      .dir_rd_ack_o    (unit_dir_ack),
       .dir_rd_data_o   (dir_rd_data),
-      .chunk_rd_req_i  (chunk_rd_req),
-      .chunk_rd_index_i(chunk_rd_index),
-      .chunk_rd_ack_o  (chunk_rd_ack),
+      .chunk_rd_req_i  (unit_chunk_req),
+      .chunk_rd_index_i(unit_chunk_index),
+      .chunk_rd_ack_o  (unit_chunk_ack),
       .chunk_rd_data_o (chunk_rd_data),
       .idle_o          (txn_idle),
       .stat_o          (match_stat)
@@ -337,36 +337,165 @@ module gz_ela
       .stat_o          (trig_stat)
   );
 
+  // SWEEP AND READ PORTS
+  logic                 unit_state_req;
+  logic [IdW-1:0]       unit_state_index;
+  logic                 unit_state_ack;
+  logic                 unit_trans_req;
+  logic [TransIdxW-1:0] unit_trans_index;
+  logic                 unit_trans_ack;
+  logic                 unit_dir_req;
+  logic [DirIdxW-1:0]   unit_dir_index;
+  logic                 unit_dir_ack;
+  logic                 unit_chunk_req;
+  logic [ChunkW-1:0]    unit_chunk_index;
+  logic                 unit_chunk_ack;
+  logic                 swp_valid;
+  logic                 swp_ready;
+  logic [RecW-1:0]      swp_data;
+  logic                 sweep_busy;
+  logic                 sweep_done;
+  logic                 sweep_cancelled;
+  logic [31:0]          sweep_records;
+
+  gz_sweep u_sweep (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .start_i           (sweep_start),
+      .sel_i             (sweep_sel),
+      .cancel_i          (sweep_cancel),
+      .regs_state_req_i  (state_rd_req),
+      .regs_state_index_i(state_rd_index),
+      .regs_state_ack_o  (state_rd_ack),
+      .regs_trans_req_i  (trans_rd_req),
+      .regs_trans_index_i(trans_rd_index),
+      .regs_trans_ack_o  (trans_rd_ack),
+      .regs_dir_req_i    (dir_rd_req),
+      .regs_dir_index_i  (dir_rd_index),
+      .regs_dir_ack_o    (dir_rd_ack),
+      .regs_chunk_req_i  (chunk_rd_req),
+      .regs_chunk_index_i(chunk_rd_index),
+      .regs_chunk_ack_o  (chunk_rd_ack),
+      .state_req_o       (unit_state_req),
+      .state_index_o     (unit_state_index),
+      .state_ack_i       (unit_state_ack),
+      .state_data_i      (state_rd_data),
+      .trans_req_o       (unit_trans_req),
+      .trans_index_o     (unit_trans_index),
+      .trans_ack_i       (unit_trans_ack),
+      .trans_data_i      (trans_rd_data),
+      .dir_req_o         (unit_dir_req),
+      .dir_index_o       (unit_dir_index),
+      .dir_ack_i         (unit_dir_ack),
+      .dir_data_i        (dir_rd_data),
+      .chunk_req_o       (unit_chunk_req),
+      .chunk_index_o     (unit_chunk_index),
+      .chunk_ack_i       (unit_chunk_ack),
+      .chunk_data_i      (chunk_rd_data),
+      .rec_valid_o       (swp_valid),
+      .rec_ready_i       (swp_ready),
+      .rec_o             (swp_data),
+      .busy_o            (sweep_busy),
+      .done_pulse_o      (sweep_done),
+      .cancelled_o       (sweep_cancelled),
+      .records_o         (sweep_records)
+  );
+
+  // EVENT FIFO READERS
+  // The register file pops only while the trace writer is disabled; the pop owner steers the data.
+  logic regs_evt_pop;
+  logic trace_evt_pop;
+  logic pop_by_trace_q;
+  logic regs_evt_data_valid;
+
+  assign evt_pop = regs_evt_pop || trace_evt_pop;
+  assign regs_evt_data_valid = evt_data_valid && !pop_by_trace_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_by_trace_q <= 1'b0;
+    end else if (evt_pop) begin
+      pop_by_trace_q <= trace_evt_pop;
+    end
+  end
+
   // TRACE WRITER
-  // The trace writer and sweep engine are not built yet: the manager stays idle.
-  assign m_axi_awid_o    = '0;
-  assign m_axi_awaddr_o  = '0;
-  assign m_axi_awlen_o   = '0;
+  logic trace_idle;
+  logic trace_error;
+  logic [1:0] trace_resp;
+  logic trace_full;
+  logic trace_err_pulse;
+  logic trace_wmark_pulse;
+  logic [31:0] trace_wrptr;
+  logic [31:0] trace_lost;
+  logic [RecW-1:0] trace_axi_wdata;
+
+  gz_trace #(
+      .AxiAddrW(AxiAddrW),
+      .AxiIdW  (AxiIdW)
+  ) u_trace (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (trace_cfg),
+      .err_clr_i       (trace_err_clr),
+      .evt_pop_o       (trace_evt_pop),
+      .evt_empty_i     (evt_empty),
+      .evt_data_valid_i(evt_data_valid),
+      .evt_data_i      (evt_data),
+      .swp_valid_i     (swp_valid),
+      .swp_ready_o     (swp_ready),
+      .swp_data_i      (swp_data),
+      .awid_o          (m_axi_awid_o),
+      .awaddr_o        (m_axi_awaddr_o),
+      .awlen_o         (m_axi_awlen_o),
+      .awvalid_o       (m_axi_awvalid_o),
+      .awready_i       (m_axi_awready_i),
+      .wdata_o         (trace_axi_wdata),
+      .wlast_o         (m_axi_wlast_o),
+      .wvalid_o        (m_axi_wvalid_o),
+      .wready_i        (m_axi_wready_i),
+      .bid_i           (m_axi_bid_i),
+      .bresp_i         (m_axi_bresp_i),
+      .bvalid_i        (m_axi_bvalid_i),
+      .bready_o        (m_axi_bready_o),
+      .idle_o          (trace_idle),
+      .error_o         (trace_error),
+      .resp_o          (trace_resp),
+      .full_o          (trace_full),
+      .err_pulse_o     (trace_err_pulse),
+      .wmark_pulse_o   (trace_wmark_pulse),
+      .wrptr_o         (trace_wrptr),
+      .lost_o          (trace_lost)
+  );
+
+  assign m_axi_wdata_o   = trace_axi_wdata;
+  assign m_axi_wstrb_o   = '1;
   assign m_axi_awsize_o  = 3'd4;
   assign m_axi_awburst_o = 2'b01;
   assign m_axi_awlock_o  = 1'b0;
   assign m_axi_awcache_o = 4'b0011;
   assign m_axi_awprot_o  = '0;
   assign m_axi_awqos_o   = '0;
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_wdata_o   = '0;
-  assign m_axi_wstrb_o   = '0;
-  assign m_axi_wlast_o   = 1'b0;
-  assign m_axi_wvalid_o  = 1'b0;
-  assign m_axi_bready_o  = 1'b0;
 
   always_comb begin
     trace_stat = '0;
-    trace_stat.idle = 1'b1;
+    trace_stat.idle = trace_idle;
+    trace_stat.error = trace_error;
+    trace_stat.resp = trace_resp;
+    trace_stat.full = trace_full;
+    trace_stat.err_pulse = trace_err_pulse;
+    trace_stat.wmark_pulse = trace_wmark_pulse;
+    trace_stat.wrptr = trace_wrptr;
+    trace_stat.lost = trace_lost;
+    trace_stat.sweep_busy = sweep_busy;
+    trace_stat.sweep_done_pulse = sweep_done;
+    trace_stat.sweep_cancelled = sweep_cancelled;
+    trace_stat.sweep_records = sweep_records;
   end
 
   // ASSERTIONS
   `GZ_ASSERT_KNOWN_IF(a_trig_known, trig_o, 1'b1)
   `GZ_ASSERT_KNOWN_IF(a_pready_known, pready_o, 1'b1)
   `GZ_ASSERT_KNOWN_IF(a_irq_known, irq_o, 1'b1)
-
-  logic unused_axi;
-  assign unused_axi = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i, m_axi_bvalid_i,
-                        trace_cfg, trace_err_clr, sweep_start, sweep_sel, sweep_cancel};
 
 endmodule
