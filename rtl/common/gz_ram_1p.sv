@@ -28,6 +28,9 @@ module gz_ram_1p #(
   if (UseFlops) begin : g_flops
 
     logic [Width-1:0] mem_q[Depth];
+    logic unused_rst;
+
+    assign unused_rst = rst_ni;
 
     always_ff @(posedge clk_i) begin
       if (req_i && we_i) begin
