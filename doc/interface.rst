@@ -627,6 +627,14 @@ error and every burst issued before the stop has finished its data and
 returned its response, so no old burst can land on a slot written after the
 restart.
 
+Bursts use the IDs 0 to 3 in turn, so responses may return out of order.
+A burst is issued once 16 records wait, or the oldest waiting record has
+waited 8 cycles, or the burst reaches a 4 KB boundary, the buffer end or the
+free space. Setting ``TRACE_CTRL.enable`` starts the buffer over: the next
+record goes to offset zero and ``TRACE_WRPTR`` reads zero, so software sets
+``TRACE_RDPTR`` to zero before it enables the writer. Clearing the enable
+stops taking records; bursts already formed still complete.
+
 ``TRACE_STATUS.idle`` is set when no record waits and no burst is
 outstanding. ``IRQ_STATUS.trace_wmark`` is set when the unread bytes reach
 ``TRACE_WMARK``. ``TRACE_BASE`` and ``TRACE_SIZE`` (multiples of 16 bytes,
@@ -637,8 +645,35 @@ Sweep
 ~~~~~
 
 A sweep writes one record for every valid entry of the selected table, in
-index order, then ``IRQ_STATUS.sweep_done``. Directory entries are followed
-by one record per chunk of their token chain.
+index order, then sets ``IRQ_STATUS.sweep_done``. The state sweep ends with
+the overflow ID (index 2047). Each directory record is followed by one record
+per chunk of its token chain, in chain order. The sweep reads through the
+same read ports as TBL_READ, one entry at a time; a TBL_READ takes the next
+free port turn, so it waits for at most one sweep read. A sweep records live
+counts while ARMED and exact ones after DISARMED. SWEEP_CANCEL ends it after
+the record in flight and sets ``SWEEP_STATUS.cancelled``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Type
+     - Fields
+   * - state
+     - 2
+     - 123:113 index, 112:65 count, 64 zero, 63:0 vector
+   * - transition
+     - 3
+     - 123:111 index, 110:100 from ID, 99:89 to ID, 88 forbidden,
+       87 required, 86:48 zero, 47:0 count
+   * - directory
+     - 4
+     - 123:112 index, 111:68 signature, 67:57 head chunk, 56:49 length
+       minus one, 48 runaway, 47:0 count
+   * - chunk
+     - 5
+     - 123:112 directory index, 111:101 chunk, 100:90 next chunk,
+       89:64 zero, 63:0 tokens (token 0 in bits 15:0)
 
 Register map
 ------------
