@@ -309,7 +309,18 @@ module gz_trace
   assign buf_pop = wvalid_o && wready_i;
 
   // RESPONSES
-  assign bready_o = 1'b1;
+  // bready stays low in reset, so no response is taken while the block is in reset.
+  logic bready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bready_q <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+    end
+  end
+
+  assign bready_o = bready_q;
 
   logic retire;
   logic retire_ok;
