@@ -545,13 +545,18 @@ written, and is then written (or dropped if the FIFO is full). Its from and to
 IDs are zero. While the holding register is full the matcher waits.
 
 Records leave the FIFO either by EVT_POP over APB, while the trace writer is
-disabled, or through the trace writer.
+disabled, or through the trace writer. An accepted EVT_POP clears
+``EVT_STATUS.valid``; the record reaches ``EVT_DATA0`` to ``EVT_DATA3`` one
+cycle later and sets it again, so it is always valid at the next APB access.
+A refused EVT_POP on an empty FIFO clears ``EVT_STATUS.valid`` and sets
+``ERROR.pop_empty``.
 
 Table access
 ------------
 
 One table request runs at a time, shown in ``TBL_STATUS.busy``. It ends
-with ``TBL_STATUS.done`` and ``IRQ_STATUS.tbl_done``. No APB transfer waits
+with ``TBL_STATUS.done`` and ``IRQ_STATUS.tbl_done``, also when it ends with
+an error. ``done`` and ``error`` clear when the next request is accepted. No APB transfer waits
 for a table. A read reads the table selected by ``TBL_CTRL.table`` at
 ``TBL_INDEX`` into ``TBL_DATA0`` to ``TBL_DATA7``. An index outside the
 table sets ``TBL_STATUS.error`` with code 1 and reads nothing.
@@ -681,9 +686,12 @@ Register map
 All registers are 32 bits wide. A transfer to an address not listed, a write
 to a read-only register, or a write of an illegal value completes with
 ``pslverr_o`` high and changes nothing. Writes honour ``pstrb_i``. ``CMD``
-reads as zero. A read of a ``_LO`` word latches the matching ``_HI`` word in
-one shared holding register, so a 64-bit or 48-bit value is read LO first and
-then HI.
+reads as zero. Bits not named in a field read as zero and ignore writes.
+A read of a ``_LO`` word latches the matching ``_HI`` word in one shared
+holding register, and a read of any ``_HI`` word returns that register, so a
+64-bit or 48-bit value is read LO first and then HI. A counter or status word
+returns its value in the cycle of the access phase. The APB completer has no
+wait states: ``pready_o`` is high whenever the block is out of reset.
 
 .. list-table::
    :header-rows: 1
@@ -712,7 +720,7 @@ then HI.
    * - 0x00C
      - STATUS
      - RO
-     - 0
+     - 0x80
      - 1:0 state, 2 dict_full, 3 trans_full, 4 dir_full, 5 tbl_busy,
        6 sweep_busy, 7 trace_idle, 8 trace_error, 9 txn_sat,
        22:16 event FIFO level
