@@ -243,6 +243,7 @@ def run_test(test, folder, limit):
     plusargs = [arg.replace("=@", f"={ROOT}/") for arg in test.plusargs]
 
     if test.simulator == "verilator":
+        plusargs = [arg for arg in plusargs if not arg.startswith("+random_start=")]
         command = [str(folder / "obj" / "sim")] + plusargs
         command += ["+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"]
     else:
@@ -252,6 +253,11 @@ def run_test(test, folder, limit):
             return error.args[0]
         listing = folder / "files.f"
         command = shlex.split(template.format(filelist=listing, top=test.top, seed=test.seed))
+        # +random_start=MODULE runs that module from random register contents
+        for arg in [arg for arg in plusargs if arg.startswith("+random_start=")]:
+            plusargs.remove(arg)
+            option = sim_template("GZ_SIM_RANDOM")
+            command += shlex.split(option.format(seed=test.seed, module=arg.split("=", 1)[1]))
         command += plusargs
 
     code, timed_out = run_command(command, work, log, limit)
