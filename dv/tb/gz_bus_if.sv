@@ -1,0 +1,94 @@
+// Pin bundle between the testbench classes and gz_ela.
+interface gz_bus_if (
+    input logic clk
+);
+  // DRIVEN BY THE TESTBENCH
+  logic           rst_n;
+  logic   [255:0] dbg_data;
+  logic           dbg_valid;
+  logic           psel;
+  logic           penable;
+  logic           pwrite;
+  logic   [ 11:0] paddr;
+  logic   [ 31:0] pwdata;
+  logic   [  3:0] pstrb;
+  logic   [  2:0] pprot;
+  logic           trig_ack;
+  logic           halt;
+  logic           awready;
+  logic           wready;
+  logic   [  3:0] bid;
+  logic   [  1:0] bresp;
+  logic           bvalid;
+
+  // DRIVEN BY THE BLOCK
+  logic           pready;
+  logic   [ 31:0] prdata;
+  logic           pslverr;
+  logic           irq;
+  logic           trig;
+  logic   [  3:0] awid;
+  logic   [ 47:0] awaddr;
+  logic   [  7:0] awlen;
+  logic   [  2:0] awsize;
+  logic   [  1:0] awburst;
+  logic           awlock;
+  logic   [  3:0] awcache;
+  logic   [  2:0] awprot;
+  logic   [  3:0] awqos;
+  logic           awvalid;
+  logic   [127:0] wdata;
+  logic   [ 15:0] wstrb;
+  logic           wlast;
+  logic           wvalid;
+  logic           bready;
+
+  // VALUES SAMPLED AT EACH RISING EDGE
+  // These flops see the values held before the edge, exactly as the block
+  // does, so the classes read them without racing the block's own flops.
+  logic           s_rst_n;
+  logic   [255:0] s_dbg_data;
+  logic           s_dbg_valid;
+  logic           s_psel;
+  logic           s_penable;
+  logic           s_pwrite;
+  logic   [ 11:0] s_paddr;
+  logic   [ 31:0] s_pwdata;
+  logic   [  3:0] s_pstrb;
+  logic           s_pready;
+  logic   [ 31:0] s_prdata;
+  logic           s_pslverr;
+  logic           s_irq;
+  logic           s_trig;
+  logic           s_trig_ack;
+  logic           s_halt;
+  logic           s_awvalid;
+  logic           s_wvalid;
+  logic           s_bready;
+  longint         edges;  // rising edges since time zero
+
+  initial edges = 0;
+
+  always @(posedge clk) begin
+    s_rst_n     <= rst_n;
+    s_dbg_data  <= dbg_data;
+    s_dbg_valid <= dbg_valid;
+    s_psel      <= psel;
+    s_penable   <= penable;
+    s_pwrite    <= pwrite;
+    s_paddr     <= paddr;
+    s_pwdata    <= pwdata;
+    s_pstrb     <= pstrb;
+    s_pready    <= pready;
+    s_prdata    <= prdata;
+    s_pslverr   <= pslverr;
+    s_irq       <= irq;
+    s_trig      <= trig;
+    s_trig_ack  <= trig_ack;
+    s_halt      <= halt;
+    s_awvalid   <= awvalid;
+    s_wvalid    <= wvalid;
+    s_bready    <= bready;
+    edges       <= edges + 1;
+  end
+endinterface

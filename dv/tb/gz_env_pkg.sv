@@ -1,0 +1,848 @@
+// Top-level testbench environment of Guzheng-ELA.
+package gz_env_pkg;
+  import gz_model_pkg::*;
+
+  // REGISTER MAP
+  localparam bit [11:0] RegId = 12'h000;
+  localparam bit [11:0] RegVersion = 12'h004;
+  localparam bit [11:0] RegCmd = 12'h008;
+  localparam bit [11:0] RegStatus = 12'h00C;
+  localparam bit [11:0] RegIrqStatus = 12'h010;
+  localparam bit [11:0] RegIrqEnable = 12'h014;
+  localparam bit [11:0] RegError = 12'h018;
+  localparam bit [11:0] RegLaneSelLo = 12'h020;
+  localparam bit [11:0] RegLaneSelHi = 12'h024;
+  localparam bit [11:0] RegVecMaskLo = 12'h028;
+  localparam bit [11:0] RegVecMaskHi = 12'h02C;
+  localparam bit [11:0] RegIdleValueLo = 12'h030;
+  localparam bit [11:0] RegIdleValueHi = 12'h034;
+  localparam bit [11:0] RegIdleCareLo = 12'h038;
+  localparam bit [11:0] RegIdleCareHi = 12'h03C;
+  localparam bit [11:0] RegIdleCfg = 12'h040;
+  localparam bit [11:0] RegCompCfg = 12'h044;
+  localparam bit [11:0] RegTrigEnable = 12'h048;
+  localparam bit [11:0] RegEvtEnable = 12'h04C;
+  localparam bit [11:0] RegTblCtrl = 12'h060;
+  localparam bit [11:0] RegTblIndex = 12'h064;
+  localparam bit [11:0] RegTblStatus = 12'h068;
+  localparam bit [11:0] RegTblData0 = 12'h070;
+  localparam bit [11:0] RegPreFromLo = 12'h090;
+  localparam bit [11:0] RegPreFromHi = 12'h094;
+  localparam bit [11:0] RegPreToLo = 12'h098;
+  localparam bit [11:0] RegPreToHi = 12'h09C;
+  localparam bit [11:0] RegPreFlags = 12'h0A0;
+  localparam bit [11:0] RegPreCountLo = 12'h0A4;
+  localparam bit [11:0] RegPreCountHi = 12'h0A8;
+  localparam bit [11:0] RegEvtData0 = 12'h0B0;
+  localparam bit [11:0] RegEvtStatus = 12'h0C0;
+  localparam bit [11:0] RegSamplesLo = 12'h100;
+  localparam bit [11:0] RegSamplesHi = 12'h104;
+  localparam bit [11:0] RegUnarmedLo = 12'h108;
+  localparam bit [11:0] RegUnarmedHi = 12'h10C;
+  localparam bit [11:0] RegTimestampLo = 12'h110;
+  localparam bit [11:0] RegTimestampHi = 12'h114;
+  localparam bit [11:0] RegStatesUsed = 12'h118;
+  localparam bit [11:0] RegTransUsed = 12'h11C;
+  localparam bit [11:0] RegStateOvfLo = 12'h120;
+  localparam bit [11:0] RegStateOvfHi = 12'h124;
+  localparam bit [11:0] RegTransOvfLo = 12'h128;
+  localparam bit [11:0] RegTransOvfHi = 12'h12C;
+  localparam bit [11:0] RegTrigMerged = 12'h130;
+  localparam bit [11:0] RegEvtDrops = 12'h134;
+  localparam bit [11:0] RegTxnUsed = 12'h140;
+  localparam bit [11:0] RegTxnNew = 12'h144;
+  localparam bit [11:0] RegPoolFree = 12'h16C;
+  localparam bit [11:0] RegIdleId0 = 12'h180;
+  localparam bit [11:0] RegTraceCtrl = 12'h1C0;
+  localparam bit [11:0] RegTraceBaseLo = 12'h1C4;
+  localparam bit [11:0] RegTraceBaseHi = 12'h1C8;
+  localparam bit [11:0] RegTraceSize = 12'h1CC;
+  localparam bit [11:0] RegTraceRdptr = 12'h1D0;
+  localparam bit [11:0] RegTraceWrptr = 12'h1D4;
+  localparam bit [11:0] RegTraceWmark = 12'h1D8;
+  localparam bit [11:0] RegTraceLost = 12'h1DC;
+  localparam bit [11:0] RegTraceStatus = 12'h1E0;
+  localparam bit [11:0] RegSweepCtrl = 12'h1E4;
+  localparam bit [11:0] RegSweepStatus = 12'h1E8;
+
+  // COMMANDS AND FIELDS
+  localparam int CmdArm = 0;
+  localparam int CmdDisarm = 1;
+  localparam int CmdClear = 2;
+  localparam int CmdPreload = 3;
+  localparam int CmdTblRead = 4;
+  localparam int CmdEvtPop = 5;
+  localparam int CmdSweepStart = 6;
+  localparam int CmdSweepCancel = 7;
+  localparam int CmdTraceErrClr = 8;
+
+  localparam int RunDisarmed = 0;
+  localparam int RunArmed = 1;
+  localparam int RunDraining = 2;
+  localparam int RunHalted = 3;
+
+  localparam int TableState = 0;
+  localparam int TableTrans = 1;
+  localparam int TableDir = 2;
+  localparam int TableChunk = 3;
+
+  localparam int StatusDictFull = 2;
+  localparam int StatusTransFull = 3;
+  localparam int IrqCmdErr = 11;
+  localparam int IrqTblDone = 12;
+
+  localparam int OverflowId = 2047;
+  localparam int DictEntries = 1040;  // 1024 ways and 16 stash slots
+  localparam int TransEntries = 4128;  // 4096 ways and 32 stash slots
+  localparam int TblReadBound = 8;  // cycles from the command to done
+
+  localparam int HashDict = 1;
+  localparam int HashTrans = 2;
+
+  // HASH
+  function automatic bit [63:0] splitmix64(bit [63:0] x);
+    bit [63:0] z;
+    z = x + 64'h9E3779B97F4A7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58476D1CE4E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D049BB133111EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic bit [63:0] hash_mask(int table_id, int bank, int bit_index, int key_width);
+    bit [63:0] mask;
+    mask = splitmix64(64'(table_id * 4096 + bank * 256 + bit_index));
+    if (key_width < 64) mask &= (64'd1 << key_width) - 1;
+    return mask;
+  endfunction
+
+  // Set index of one bank; set_bits is 6 for the dictionary, 8 for transitions.
+  function automatic int set_index(int table_id, int bank, bit [63:0] key, int set_bits,
+                                   int key_width);
+    int set;
+    set = 0;
+    for (int i = 0; i < set_bits; i++) begin
+      set |= int'(^(key & hash_mask(table_id, bank, i, key_width))) << i;
+    end
+    return set;
+  endfunction
+
+  function automatic bit [63:0] random64();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  // CONFIGURATION
+  class gz_cfg;
+    bit [4:0] lane_sel[8];
+    bit [63:0] vec_mask;
+    bit [63:0] idle_value;
+    bit [63:0] idle_care;
+    bit [31:0] idle_cfg;
+    bit [31:0] comp_cfg;
+    bit [31:0] trig_enable;
+    bit [31:0] evt_enable;
+    bit [31:0] irq_enable;
+
+    function new();
+      for (int i = 0; i < 8; i++) lane_sel[i] = 5'(i);
+      vec_mask = '1;
+      idle_value = '0;
+      idle_care = '0;
+      idle_cfg = 32'h0000_0010;  // learning off, so no transaction opens
+      comp_cfg = 32'd8;
+      trig_enable = 32'h3F;
+      evt_enable = 32'hFF;
+      irq_enable = '0;
+    endfunction
+
+    // Random lanes, a mask with some bytes and bits cleared, random enables.
+    // Idle matching stays off unless with_idle is set.
+    function void randomize_cfg(bit with_idle);
+      for (int i = 0; i < 8; i++) lane_sel[i] = 5'($urandom_range(31));
+      vec_mask = '1;
+      if ($urandom_range(1)) vec_mask[8*$urandom_range(7)+:8] = '0;
+      if ($urandom_range(1)) vec_mask &= ~(64'd1 << $urandom_range(63));
+      idle_value = random64();
+      idle_care  = random64() & random64();
+      idle_cfg   = 32'($urandom_range(1023, 2));
+      if (with_idle) idle_cfg |= 32'($urandom_range(3)) << 16;
+      comp_cfg = 32'($urandom_range(8, 2));
+      trig_enable = 32'($urandom_range(63));
+      evt_enable = 32'($urandom_range(255));
+      irq_enable = $urandom() & 32'h1F_FFFF;
+    endfunction
+
+    function bit [31:0] lane_sel_word(int half);
+      bit [31:0] word;
+      word = '0;
+      for (int i = 0; i < 4; i++) word[8*i+:8] = 8'(lane_sel[4*half+i]);
+      return word;
+    endfunction
+
+    // Bus value whose selected lanes carry vec; other lanes are random.
+    function bit [255:0] bus_for(bit [63:0] vec);
+      bit [255:0] data;
+      data = {8{$urandom()}};
+      for (int i = 0; i < 8; i++) data[8*lane_sel[i]+:8] = vec[8*i+:8];
+      return data;
+    endfunction
+
+    // Vector the probe builds from a bus value.
+    function bit [63:0] vec_of(bit [255:0] data);
+      bit [63:0] vec;
+      for (int i = 0; i < 8; i++) vec[8*i+:8] = data[8*lane_sel[i]+:8];
+      return vec & vec_mask;
+    endfunction
+  endclass
+
+  // ERROR COUNT
+  // Every checker of the environment reports here; the count is added to the
+  // scoreboard's own so the test verdict sees both.
+  class gz_errors;
+    static int count;
+    static int printed;
+
+    static function void report(string msg);
+      count++;
+      if (printed < 50) $display("[%0t] TB ERROR: %s", $time, msg);
+      else if (printed == 50) $display("[%0t] further errors are counted only", $time);
+      printed++;
+    endfunction
+  endclass
+
+  // CLOCK ALIGNMENT
+  // Threads read sampled values one time unit after a rising at_edge and drive
+  // inputs two time units after it.
+  class gz_agent;
+    virtual gz_bus_if vif;
+
+    function new(virtual gz_bus_if vif);
+      this.vif = vif;
+    endfunction
+
+    task sample_point();
+      @(posedge vif.clk);
+      #1;
+    endtask
+
+    task drive_point();
+      @(posedge vif.clk);
+      #2;
+    endtask
+  endclass
+
+  // APB MANAGER
+  class gz_apb_manager extends gz_agent;
+    semaphore lock;
+    int max_wait = 16;  // wait states allowed outside reset before an error
+    int wait_states_max;
+    int transfers;
+    time idle_since = -1;
+
+    function new(virtual gz_bus_if vif);
+      super.new(vif);
+      lock = new(1);
+    endfunction
+
+    function void init();
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+      vif.pprot = '0;
+    endfunction
+
+    // One transfer; returns the number of wait states seen outside reset.
+    task transfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                  input bit [3:0] strb, output bit [31:0] rdata, output bit slverr,
+                  output int waits);
+      lock.get();
+
+      // setup phase, back to back with the previous transfer when possible
+      if ($time != idle_since) drive_point();
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = write ? wdata : 32'($urandom());
+      vif.pstrb = write ? strb : 4'h0;
+      vif.pprot = 3'($urandom());
+      drive_point();
+      vif.penable = 1'b1;
+
+      // access phase
+      waits = 0;
+      forever begin
+        sample_point();
+        if (vif.s_pready && vif.s_rst_n) break;
+        if (vif.s_rst_n) waits++;
+        if (waits > max_wait) begin
+          gz_errors::report($sformatf(
+                            "APB %s 0x%03h: pready not seen in %0d cycles",
+                            write ? "write" : "read",
+                            addr,
+                            max_wait
+                            ));
+          break;
+        end
+      end
+      rdata  = vif.s_prdata;
+      slverr = vif.s_pslverr;
+      if (!write && vif.s_pready && !slverr && $isunknown(vif.s_prdata))
+        gz_errors::report($sformatf("APB read 0x%03h: prdata unknown (%h)", addr, vif.s_prdata));
+      if (waits > wait_states_max) wait_states_max = waits;
+      transfers++;
+
+      #1;
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      idle_since = $time;
+      lock.put();
+    endtask
+
+    task write(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
+               output bit slverr);
+      bit [31:0] unused;
+      int waits;
+      transfer(1'b1, addr, data, strb, unused, slverr, waits);
+    endtask
+
+    task read(input bit [11:0] addr, output bit [31:0] data, output bit slverr);
+      int waits;
+      transfer(1'b0, addr, '0, 4'h0, data, slverr, waits);
+    endtask
+  endclass
+
+  // DEBUG-BUS DRIVER
+  typedef struct {
+    bit valid;
+    bit [255:0] data;
+  } gz_bus_item_t;
+
+  class gz_bus_driver extends gz_agent;
+    gz_bus_item_t queue[$];
+    int gap_pct;  // chance of idle cycles before an item
+    int gap_max = 3;
+    bit enable = 1'b1;
+    longint driven_valid;
+
+    function new(virtual gz_bus_if vif);
+      super.new(vif);
+    endfunction
+
+    function void init();
+      vif.dbg_valid = 1'b0;
+      vif.dbg_data  = '0;
+    endfunction
+
+    function void push(bit [255:0] data);
+      gz_bus_item_t item;
+      item.valid = 1'b1;
+      item.data  = data;
+      queue.push_back(item);
+    endfunction
+
+    function void push_idle(int cycles);
+      gz_bus_item_t item;
+      item.valid = 1'b0;
+      for (int i = 0; i < cycles; i++) begin
+        item.data = {8{$urandom()}};
+        queue.push_back(item);
+      end
+    endfunction
+
+    task wait_empty();
+      while (queue.size() != 0) drive_point();
+      drive_point();
+    endtask
+
+    task run();
+      int gap;
+      gap = 0;
+      forever begin
+        drive_point();
+        if (!enable) continue;
+        if (gap == 0 && queue.size() != 0 && queue[0].valid && gap_pct != 0 && $urandom_range(
+                99
+            ) < gap_pct)
+          gap = $urandom_range(gap_max, 1);
+        if (gap != 0 || queue.size() == 0) begin
+          if (gap != 0) gap--;
+          vif.dbg_valid = 1'b0;
+          vif.dbg_data  = {8{$urandom()}};
+        end else begin
+          gz_bus_item_t item;
+          item = queue.pop_front();
+          vif.dbg_valid = item.valid;
+          vif.dbg_data = item.data;
+          if (item.valid) driven_valid++;
+        end
+      end
+    endtask
+  endclass
+
+  // STIMULUS
+  class gz_stim;
+    virtual function bit [63:0] next();
+      return '0;
+    endfunction
+  endclass
+
+  // Bus-like traffic: idle, request, data beats, response, and rare errors.
+  class gz_stim_proto extends gz_stim;
+    typedef enum int {
+      PhIdle,
+      PhRequest,
+      PhData,
+      PhResponse,
+      PhError
+    } phase_e;
+    phase_e phase = PhIdle;
+    int left;
+    bit [7:0] addr_tag;
+    bit [3:0] beat;
+    bit [7:0] channel;
+
+    function new(bit [7:0] channel = 8'h00);
+      this.channel = channel;
+    endfunction
+
+    virtual function bit [63:0] next();
+      bit [63:0] vec;
+      if (left == 0) begin
+        case (phase)
+          PhIdle: begin
+            phase = PhRequest;
+            left = $urandom_range(2, 1);
+            addr_tag = 8'($urandom_range(15));
+          end
+          PhRequest: begin
+            phase = ($urandom_range(19) == 0) ? PhError : PhData;
+            left  = $urandom_range(8, 1);
+            beat  = '0;
+          end
+          PhData: begin
+            phase = PhResponse;
+            left  = 1;
+          end
+          default: begin
+            phase = PhIdle;
+            left  = $urandom_range(12, 1);
+          end
+        endcase
+      end
+      left--;
+      vec = '0;
+      vec[3:0] = 4'(phase);
+      vec[15:8] = (phase == PhIdle) ? 8'h00 : addr_tag;
+      vec[19:16] = (phase == PhData) ? beat : 4'h0;
+      vec[31:24] = channel;
+      if (phase == PhData) beat++;
+      return vec;
+    endfunction
+  endclass
+
+  // A state change on every sample: chosen bits toggle between patterns and an
+  // upper field moves once every period samples.
+  class gz_stim_chatter extends gz_stim;
+    bit [63:0] patterns[$];
+    int period;
+    longint count;
+    bit [15:0] upper;
+
+    function new(int patterns_n = 2, int period = 64);
+      bit [63:0] chatter_bits;
+      chatter_bits = 64'h0000_0000_00F0_0F0F;
+      this.period  = period;
+      for (int i = 0; i < patterns_n; i++) begin
+        bit [63:0] pattern;
+        do pattern = random64() & chatter_bits; while (pattern inside {patterns});
+        patterns.push_back(pattern);
+      end
+    endfunction
+
+    virtual function bit [63:0] next();
+      bit [63:0] vec;
+      if (period != 0 && count != 0 && count % period == 0) upper++;
+      vec = patterns[count%patterns.size()];
+      vec[63:48] = upper;
+      count++;
+      return vec;
+    endfunction
+  endclass
+
+  // Random keys, either fresh or drawn from a pool.
+  class gz_stim_random extends gz_stim;
+    bit [63:0] pool[$];
+    int repeat_pct;
+
+    function new(int pool_size = 0, int repeat_pct = 0);
+      for (int i = 0; i < pool_size; i++) pool.push_back(random64());
+      this.repeat_pct = repeat_pct;
+    endfunction
+
+    virtual function bit [63:0] next();
+      if (pool.size() != 0) return pool[$urandom_range(pool.size()-1)];
+      return random64();
+    endfunction
+  endclass
+
+  // Keys of one candidate set tuple in every bank of the dictionary. The set
+  // index is linear in the key, so the keys are base plus members of the
+  // kernel of the 24 parity rows of the four banks.
+  class gz_dict_collider;
+    bit [63:0] kernel[$];
+
+    function new();
+      bit [63:0] rows[$];
+      bit [63:0] pivot_rows[$];
+      int pivot_cols[$];
+      for (int b = 0; b < 4; b++)
+        for (int i = 0; i < 6; i++) rows.push_back(hash_mask(HashDict, b, i, 64));
+
+      // reduced row echelon form over GF(2)
+      for (int col = 63; col >= 0 && rows.size() != 0; col--) begin
+        int found;
+        found = -1;
+        foreach (rows[r]) if (rows[r][col]) found = r;
+        if (found < 0) continue;
+        begin
+          bit [63:0] pivot;
+          pivot = rows[found];
+          rows.delete(found);
+          foreach (rows[r]) if (rows[r][col]) rows[r] ^= pivot;
+          foreach (pivot_rows[r]) if (pivot_rows[r][col]) pivot_rows[r] ^= pivot;
+          pivot_rows.push_back(pivot);
+          pivot_cols.push_back(col);
+        end
+      end
+
+      // one kernel vector per free column
+      for (int col = 0; col < 64; col++) begin
+        bit [63:0] v;
+        if (col inside {pivot_cols}) continue;
+        v = 64'd1 << col;
+        foreach (pivot_rows[r]) if (pivot_rows[r][col]) v[pivot_cols[r]] = 1'b1;
+        kernel.push_back(v);
+      end
+    endfunction
+
+    // n distinct keys with the same four candidate sets as base
+    function void keys(bit [63:0] base, int n, ref bit [63:0] out[$]);
+      out.delete();
+      out.push_back(base);
+      while (out.size() < n) begin
+        bit [63:0] k;
+        k = base;
+        foreach (kernel[i]) if ($urandom_range(1)) k ^= kernel[i];
+        if (!(k inside {out})) out.push_back(k);
+      end
+    endfunction
+  endclass
+
+  // TRIGGER ACKNOWLEDGE
+  class gz_ack_responder extends gz_agent;
+    int delay_min = 0;
+    int delay_max = 6;
+    int release_max = 3;
+    bit enable = 1'b1;
+
+    function new(virtual gz_bus_if vif);
+      super.new(vif);
+    endfunction
+
+    function void init();
+      vif.trig_ack = 1'b0;
+    endfunction
+
+    task run();
+      int count;
+      forever begin
+        sample_point();
+        if (!enable || !vif.rst_n || !vif.trig) continue;
+        count = $urandom_range(delay_max, delay_min);
+        repeat (count) drive_point();
+        if (count == 0) #1;
+        vif.trig_ack = 1'b1;
+        do sample_point(); while (vif.trig && vif.rst_n);
+        count = $urandom_range(release_max);
+        repeat (count) drive_point();
+        if (count == 0) #1;
+        vif.trig_ack = 1'b0;
+      end
+    endtask
+  endclass
+
+  // HALT
+  class gz_halt_driver extends gz_agent;
+    function new(virtual gz_bus_if vif);
+      super.new(vif);
+    endfunction
+
+    function void init();
+      vif.halt = 1'b0;
+    endfunction
+
+    task pulse(int cycles = 1);
+      drive_point();
+      vif.halt = 1'b1;
+      repeat (cycles) drive_point();
+      vif.halt = 1'b0;
+    endtask
+  endclass
+
+  // AXI SUBORDINATE
+  // The trace writer stays disabled for now, so the subordinate accepts
+  // addresses and data and never answers. Backpressure and error responses
+  // come with the trace writer.
+  class gz_axi_subordinate extends gz_agent;
+    int aw_ready_pct = 100;
+    int w_ready_pct = 100;
+    bit writer_enabled;
+
+    function new(virtual gz_bus_if vif);
+      super.new(vif);
+    endfunction
+
+    function void init();
+      vif.awready = 1'b1;
+      vif.wready = 1'b1;
+      vif.bvalid = 1'b0;
+      vif.bid = '0;
+      vif.bresp = '0;
+    endfunction
+
+    function void reset();
+      init();
+    endfunction
+
+    task run();
+      forever begin
+        sample_point();
+        if (vif.s_rst_n && !writer_enabled && (vif.s_awvalid || vif.s_wvalid))
+          gz_errors::report("AXI valid raised while the trace writer is disabled");
+      end
+    endtask
+  endclass
+
+  // MONITOR AND TRIGGER CHECKER
+  class gz_monitor extends gz_agent;
+    gz_model model;
+    int high_edges;  // edges with rst_ni sampled high, up to the end of reset
+    bit out_of_reset;
+    bit reset_pending = 1'b1;
+    int reset_edges;  // edges with rst_ni sampled low since the last end of reset
+    longint end_of_reset_edge;
+    longint fire_edges[$];  // sampling edges of samples the model marked as firing
+    int triggers_checked;
+    int latency_min = 1 << 30;
+    int latency_max = -1;
+    int trig_mismatches;
+    event reset_done;
+
+    function new(virtual gz_bus_if vif, gz_model model);
+      super.new(vif);
+      this.model = model;
+    endfunction
+
+    // Cycle index of the cycle that ends with at_edge; the timestamp counts it.
+    function longint cycle_of(longint at_edge);
+      return at_edge - end_of_reset_edge - 1;
+    endfunction
+
+    task run();
+      forever begin
+        sample_point();
+        step();
+      end
+    endtask
+
+    // The model schedules a firing sample at its own at_edge count plus 16, and
+    // has counted this at_edge already when edge_inputs returns.
+    function bit sample_fires();
+      return model.fire_edges.size() != 0 &&
+          model.fire_edges[model.fire_edges.size()-1] == model.edge_count + 15;
+    endfunction
+
+    // Outputs held before this edge must be low once reset has been seen at
+    // an earlier edge; the first edge of the run has no such history.
+    function void check_quiet(string where);
+      if (reset_edges == 0) return;
+      if (vif.s_pready !== 1'b0 || vif.s_pslverr !== 1'b0 || vif.s_irq !== 1'b0 ||
+          vif.s_trig !== 1'b0 || vif.s_awvalid !== 1'b0 || vif.s_wvalid !== 1'b0 ||
+          vif.s_bready !== 1'b0)
+        gz_errors::report($sformatf(
+                          "%s: pready %b pslverr %b irq %b trig %b awvalid %b wvalid %b bready %b",
+                          where,
+                          vif.s_pready,
+                          vif.s_pslverr,
+                          vif.s_irq,
+                          vif.s_trig,
+                          vif.s_awvalid,
+                          vif.s_wvalid,
+                          vif.s_bready
+                          ));
+    endfunction
+
+    function void step();
+      longint at_edge;
+      at_edge = vif.edges;
+
+      // reset
+      if (vif.s_rst_n !== 1'b1) begin
+        if (!reset_pending) model.reset();
+        reset_pending = 1'b1;
+        out_of_reset = 1'b0;
+        high_edges = 0;
+        fire_edges.delete();
+        check_quiet("output high in reset");
+        reset_edges++;
+        return;
+      end
+      if (!out_of_reset) begin
+        check_quiet("output high in reset");
+        high_edges++;
+        if (high_edges == 2) begin
+          if (reset_pending) model.reset();
+          reset_pending = 1'b0;
+          out_of_reset = 1'b1;
+          reset_edges = 0;
+          end_of_reset_edge = at_edge;
+          ->reset_done;
+        end
+        return;
+      end
+
+      // inputs of this at_edge
+      model.edge_inputs(vif.s_dbg_valid, vif.s_dbg_data, vif.s_halt, vif.s_trig_ack);
+      if (vif.s_psel && vif.s_penable && vif.s_pready) begin
+        if (vif.s_pwrite) begin
+          model.apb_write(vif.s_paddr, vif.s_pwdata, vif.s_pstrb);
+          if (vif.s_pslverr !== model.last_write_slverr)
+            gz_errors::report($sformatf(
+                              "APB write 0x%03h data 0x%08h strobes %b: pslverr %b, expected %b",
+                              vif.s_paddr,
+                              vif.s_pwdata,
+                              vif.s_pstrb,
+                              vif.s_pslverr,
+                              model.last_write_slverr
+                              ));
+        end else if (vif.s_pslverr !== model.exp_read_slverr(vif.s_paddr)) begin
+          gz_errors::report($sformatf(
+                            "APB read 0x%03h: pslverr %b, expected %b",
+                            vif.s_paddr,
+                            vif.s_pslverr,
+                            model.exp_read_slverr(
+                                vif.s_paddr
+                            )
+                            ));
+        end
+      end
+
+      // trigger against the model
+      if (vif.trig !== model.exp_trig()) begin
+        trig_mismatches++;
+        gz_errors::report($sformatf(
+                          "trig_o %b after edge %0d (cycle %0d), model expects %b",
+                          vif.trig,
+                          at_edge,
+                          cycle_of(
+                              at_edge
+                          ),
+                          model.exp_trig()
+                          ));
+      end
+
+      // trigger rise against the marked samples
+      if (sample_fires()) fire_edges.push_back(at_edge);
+      if (vif.trig === 1'b1 && vif.s_trig === 1'b0) begin
+        while (fire_edges.size() != 0 && fire_edges[0] < at_edge - 16)
+        void'(fire_edges.pop_front());
+        if (fire_edges.size() == 0) begin
+          gz_errors::report($sformatf("trig_o rose at edge %0d with no firing sample", at_edge));
+        end else begin
+          int latency;
+          latency = int'(at_edge - fire_edges.pop_front());
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+          if (latency != 16)
+            gz_errors::report(
+                $sformatf("trig_o rose at edge %0d, %0d edges after the sample", at_edge, latency));
+        end
+        triggers_checked++;
+      end
+    endfunction
+  endclass
+
+  // WATCHDOG
+  class gz_watchdog extends gz_agent;
+    longint max_cycles;
+
+    function new(virtual gz_bus_if vif, longint max_cycles);
+      super.new(vif);
+      this.max_cycles = max_cycles;
+    endfunction
+
+    task run();
+      repeat (max_cycles) @(posedge vif.clk);
+      gz_errors::report($sformatf("watchdog: %0d cycles reached", max_cycles));
+      $display("TEST FAILED");
+      $finish;
+    endtask
+  endclass
+
+  // ENVIRONMENT
+  class gz_env;
+    virtual gz_bus_if vif;
+    gz_model model;
+    gz_scoreboard sb;
+    gz_cfg cfg;
+    gz_apb_manager apb;
+    gz_bus_driver bus;
+    gz_ack_responder ack;
+    gz_halt_driver halt;
+    gz_axi_subordinate axi;
+    gz_monitor mon;
+    gz_watchdog watchdog;
+
+    function new(virtual gz_bus_if vif, longint max_cycles);
+      this.vif = vif;
+      model = new();
+      sb = new(model);
+      cfg = new();
+      apb = new(vif);
+      bus = new(vif);
+      ack = new(vif);
+      halt = new(vif);
+      axi = new(vif);
+      mon = new(vif, model);
+      watchdog = new(vif, max_cycles);
+    endfunction
+
+    function int errors();
+      return sb.errors + gz_errors::count;
+    endfunction
+
+    // Reset low for a random 3 to 10 cycles, then wait for the end of reset.
+    task start();
+      vif.rst_n = 1'b0;
+      apb.init();
+      bus.init();
+      ack.init();
+      halt.init();
+      axi.init();
+      fork
+        bus.run();
+        ack.run();
+        axi.run();
+        mon.run();
+        watchdog.run();
+      join_none
+      repeat ($urandom_range(10, 3)) apb.drive_point();
+      vif.rst_n = 1'b1;
+      @(mon.reset_done);
+    endtask
+  endclass
+
+endpackage
