@@ -2,79 +2,749 @@
 module gz_regs
   import gz_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // APB4 completer
-    input  logic                 psel_i,
-    input  logic                 penable_i,
-    input  logic                 pwrite_i,
-    input  logic [AddrW-1:0]     paddr_i,
-    input  logic [31:0]          pwdata_i,
-    input  logic [3:0]           pstrb_i,
-    input  logic [2:0]           pprot_i,
-    output logic                 pready_o,
-    output logic [31:0]          prdata_o,
-    output logic                 pslverr_o,
-    output logic                 irq_o,
+    input  logic             psel_i,
+    input  logic             penable_i,
+    input  logic             pwrite_i,
+    input  logic [AddrW-1:0] paddr_i,
+    input  logic [     31:0] pwdata_i,
+    input  logic [      3:0] pstrb_i,
+    input  logic [      2:0] pprot_i,
+    output logic             pready_o,
+    output logic [     31:0] prdata_o,
+    output logic             pslverr_o,
+    output logic             irq_o,
 
     // configuration and commands
-    output cfg_t                 cfg_o,
-    output logic                 cmd_arm_o,
-    output logic                 cmd_disarm_o,
-    output logic                 cmd_clear_o,
-    output logic                 cmd_preload_o,
-    input  logic                 cmd_err_i,
-    output logic [VecW-1:0]      pre_from_vec_o,
-    output logic [VecW-1:0]      pre_to_vec_o,
-    output preload_t             preload_o,
-    input  logic                 pre_busy_i,
-    input  logic                 pre_done_i,
-    input  pre_status_e          pre_status_i,
+    output cfg_t                   cfg_o,
+    output logic                   cmd_arm_o,
+    output logic                   cmd_disarm_o,
+    output logic                   cmd_clear_o,
+    output logic                   cmd_preload_o,
+    input  logic                   cmd_err_i,
+    output logic        [VecW-1:0] pre_from_vec_o,
+    output logic        [VecW-1:0] pre_to_vec_o,
+    output preload_t               preload_o,
+    input  logic                   pre_busy_i,
+    input  logic                   pre_done_i,
+    input  pre_status_e            pre_status_i,
 
     // run state
-    input  run_state_e           state_i,
-    input  logic                 halted_pulse_i,
-    input  logic                 disarmed_pulse_i,
-    input  logic [TsW-1:0]       timestamp_i,
+    input run_state_e           state_i,
+    input logic                 halted_pulse_i,
+    input logic                 disarmed_pulse_i,
+    input logic       [TsW-1:0] timestamp_i,
 
     // indirect table reads
-    output logic                 state_rd_req_o,
-    output logic [IdW-1:0]       state_rd_index_o,
-    input  logic                 state_rd_ack_i,
-    input  state_entry_t         state_rd_data_i,
-    output logic                 trans_rd_req_o,
-    output logic [TransIdxW-1:0] trans_rd_index_o,
-    input  logic                 trans_rd_ack_i,
-    input  trans_entry_t         trans_rd_data_i,
-    output logic                 dir_rd_req_o,
-    output logic [DirIdxW-1:0]   dir_rd_index_o,
-    input  logic                 dir_rd_ack_i,
-    input  dir_entry_t           dir_rd_data_i,
-    output logic                 chunk_rd_req_o,
-    output logic [ChunkW-1:0]    chunk_rd_index_o,
-    input  logic                 chunk_rd_ack_i,
-    input  chunk_entry_t         chunk_rd_data_i,
+    output logic                         state_rd_req_o,
+    output logic         [      IdW-1:0] state_rd_index_o,
+    input  logic                         state_rd_ack_i,
+    input  state_entry_t                 state_rd_data_i,
+    output logic                         trans_rd_req_o,
+    output logic         [TransIdxW-1:0] trans_rd_index_o,
+    input  logic                         trans_rd_ack_i,
+    input  trans_entry_t                 trans_rd_data_i,
+    output logic                         dir_rd_req_o,
+    output logic         [  DirIdxW-1:0] dir_rd_index_o,
+    input  logic                         dir_rd_ack_i,
+    input  dir_entry_t                   dir_rd_data_i,
+    output logic                         chunk_rd_req_o,
+    output logic         [   ChunkW-1:0] chunk_rd_index_o,
+    input  logic                         chunk_rd_ack_i,
+    input  chunk_entry_t                 chunk_rd_data_i,
 
     // event FIFO pop
-    output logic                 evt_pop_o,
-    input  logic                 evt_empty_i,
-    input  logic                 evt_data_valid_i,
-    input  evt_rec_t             evt_data_i,
+    output logic     evt_pop_o,
+    input  logic     evt_empty_i,
+    input  logic     evt_data_valid_i,
+    input  evt_rec_t evt_data_i,
 
     // trace writer and sweep
-    output trace_cfg_t           trace_cfg_o,
-    output logic                 trace_err_clr_o,
-    output logic                 sweep_start_o,
-    output tbl_sel_e             sweep_sel_o,
-    output logic                 sweep_cancel_o,
+    output trace_cfg_t trace_cfg_o,
+    output logic       trace_err_clr_o,
+    output logic       sweep_start_o,
+    output tbl_sel_e   sweep_sel_o,
+    output logic       sweep_cancel_o,
 
     // unit status
-    input  probe_stat_t          probe_stat_i,
-    input  dict_stat_t           dict_stat_i,
-    input  trans_stat_t          trans_stat_i,
-    input  trig_stat_t           trig_stat_i,
-    input  match_stat_t          match_stat_i,
-    input  trace_stat_t          trace_stat_i
+    input probe_stat_t probe_stat_i,
+    input dict_stat_t  dict_stat_i,
+    input trans_stat_t trans_stat_i,
+    input trig_stat_t  trig_stat_i,
+    input match_stat_t match_stat_i,
+    input trace_stat_t trace_stat_i
 );
+
+  `include "gz_assert.svh"
+
+  localparam int unsigned WordW = 32;
+  localparam int unsigned TblIndexW = 13;
+
+  typedef logic [WordW-1:0] word_t;
+
+  // legal configuration values
+  localparam int unsigned ThresholdMin = 2;
+  localparam int unsigned DepthMin = 2;
+  localparam int unsigned DepthMax = 8;
+  localparam int unsigned TraceSizeMin = 256;
+
+  // register array bounds
+  localparam reg_addr_t RegTblDataLast = RegTblData0 + reg_addr_t'(4 * 7);
+  localparam reg_addr_t RegEvtDataLast = RegEvtData0 + reg_addr_t'(4 * 3);
+  localparam reg_addr_t RegIdleIdLast = RegIdleId0 + reg_addr_t'(4 * (MaxIdle - 1));
+
+  function automatic word_t strobe_merge(word_t old_value, word_t new_value, word_t mask);
+    return (old_value & ~mask) | (new_value & mask);
+  endfunction
+
+  // APB DECODE
+  reg_addr_t addr;
+  logic      access;
+  logic      wr_access;
+  logic      rd_access;
+  word_t     strb_mask;
+  word_t     wr_data;
+
+  assign addr = {paddr_i[AddrW-1:2], 2'b00};
+  assign access = psel_i && penable_i;
+  assign wr_access = access && pwrite_i;
+  assign rd_access = access && !pwrite_i;
+
+  always_comb begin
+    for (int b = 0; b < WordW / 8; b++) begin
+      strb_mask[8*b+:8] = {8{pstrb_i[b]}};
+    end
+  end
+
+  assign wr_data  = pwdata_i & strb_mask;
+
+  // The synchronized reset is itself a flop that clears in reset and sets
+  // afterwards, so it drives pready directly and a transfer in the first
+  // cycle after reset completes.
+  assign pready_o = rst_ni;
+
+  // SHADOW CONFIGURATION
+  logic     [  VecBytes-1:0][LaneW-1:0] lane_sel_q;
+  logic     [      VecW-1:0]            vec_mask_q;
+  logic     [      VecW-1:0]            idle_value_q;
+  logic     [      VecW-1:0]            idle_care_q;
+  logic                                 user_idle_en_q;
+  logic                                 learn_en_q;
+  logic     [           9:0]            idle_threshold_q;
+  logic     [           3:0]            max_depth_q;
+  logic     [NumTrigSrc-1:0]            trig_en_q;
+  logic     [    NumSrc-1:0]            evt_en_q;
+
+  // TABLE ACCESS AND PRELOAD
+  tbl_sel_e                             tbl_table_q;
+  logic     [ TblIndexW-1:0]            tbl_index_q;
+  logic     [      VecW-1:0]            pre_from_q;
+  logic     [      VecW-1:0]            pre_to_q;
+  logic                                 pre_forbidden_q;
+  logic                                 pre_required_q;
+  logic     [    CountW-1:0]            pre_count_q;
+
+  // INTERRUPT AND ERROR
+  logic     [    NumIrq-1:0]            irq_status_q;
+  logic     [    NumIrq-1:0]            irq_enable_q;
+  logic                                 cmd_refused_q;
+  logic                                 pop_empty_q;
+
+  // TRACE AND SWEEP
+  logic                                 trace_en_q;
+  logic     [          47:4]            trace_base_q;
+  word_t                                trace_size_q;
+  word_t                                trace_rdptr_q;
+  word_t                                trace_wmark_q;
+  tbl_sel_e                             sweep_table_q;
+
+  // register images as read
+  word_t                                lane_sel_lo_word;
+  word_t                                lane_sel_hi_word;
+  word_t                                idle_cfg_word;
+  word_t                                comp_cfg_word;
+  word_t                                trace_base_lo_word;
+  word_t                                trace_base_hi_word;
+
+  always_comb begin
+    lane_sel_lo_word = '0;
+    lane_sel_hi_word = '0;
+    for (int i = 0; i < VecBytes / 2; i++) begin
+      lane_sel_lo_word[8*i+:LaneW] = lane_sel_q[i];
+      lane_sel_hi_word[8*i+:LaneW] = lane_sel_q[i+VecBytes/2];
+    end
+  end
+
+  assign idle_cfg_word = {14'd0, learn_en_q, user_idle_en_q, 6'd0, idle_threshold_q};
+  assign comp_cfg_word = {28'd0, max_depth_q};
+  assign trace_base_lo_word = {trace_base_q[31:4], 4'd0};
+  assign trace_base_hi_word = {16'd0, trace_base_q[47:32]};
+
+  // values after a write with strobes
+  word_t       lane_sel_lo_new;
+  word_t       lane_sel_hi_new;
+  logic  [9:0] threshold_new;
+  logic        user_idle_en_new;
+  logic        learn_en_new;
+  logic  [3:0] max_depth_new;
+  word_t       trace_size_new;
+
+  assign lane_sel_lo_new = strobe_merge(lane_sel_lo_word, pwdata_i, strb_mask);
+  assign lane_sel_hi_new = strobe_merge(lane_sel_hi_word, pwdata_i, strb_mask);
+  assign threshold_new = 10'(strobe_merge(idle_cfg_word, pwdata_i, strb_mask));
+  assign user_idle_en_new = pstrb_i[2] ? pwdata_i[16] : user_idle_en_q;
+  assign learn_en_new = pstrb_i[2] ? pwdata_i[17] : learn_en_q;
+  assign max_depth_new = 4'(strobe_merge(comp_cfg_word, pwdata_i, strb_mask));
+  assign trace_size_new = strobe_merge(trace_size_q, pwdata_i, strb_mask);
+
+  // STATUS IMAGES
+  logic             tbl_busy;
+  word_t [     7:0] tbl_data;
+  logic             evt_valid;
+  logic  [RecW-1:0] evt_data;
+  logic             sweep_done;
+  word_t            hold_q;
+
+  word_t            status_word;
+  word_t            tbl_status_word;
+  word_t            evt_status_word;
+  word_t            trace_status_word;
+  word_t            sweep_status_word;
+
+  assign status_word = {
+    9'd0,
+    trig_stat_i.level,
+    6'd0,
+    match_stat_i.txn_sat,
+    trace_stat_i.error,
+    trace_stat_i.idle,
+    trace_stat_i.sweep_busy,
+    tbl_busy,
+    match_stat_i.full,
+    trans_stat_i.full,
+    dict_stat_i.full,
+    state_i
+  };
+  assign evt_status_word = {17'd0, trig_stat_i.level, 7'd0, evt_valid};
+  assign trace_status_word = {
+    27'd0, trace_stat_i.full, trace_stat_i.resp, trace_stat_i.error, trace_stat_i.idle
+  };
+  assign sweep_status_word = {
+    29'd0, trace_stat_i.sweep_cancelled, sweep_done, trace_stat_i.sweep_busy
+  };
+
+  // READ MUX AND ACCESS CHECK
+  word_t rd_word;
+  word_t hold_d;
+  logic  mapped;
+  logic  writable;
+  logic  hold_load;
+  logic  illegal;
+  logic  trace_locked;
+
+  assign trace_locked = trace_en_q || !trace_stat_i.idle;
+
+  always_comb begin
+    rd_word = '0;
+    hold_d = '0;
+    mapped = 1'b1;
+    writable = 1'b0;
+    hold_load = 1'b0;
+    illegal = 1'b0;
+
+    if (addr >= RegTblData0 && addr <= RegTblDataLast) begin
+      rd_word = tbl_data[3'(addr[4:2]-RegTblData0[4:2])];
+    end else if (addr >= RegEvtData0 && addr <= RegEvtDataLast) begin
+      rd_word = evt_data[WordW*addr[3:2]+:WordW];
+    end else if (addr >= RegIdleId0 && addr <= RegIdleIdLast) begin
+      rd_word[31] = match_stat_i.idle_valid[addr[4:2]];
+      rd_word[IdW-1:0] = match_stat_i.idle_id[addr[4:2]];
+    end else begin
+      case (addr)
+        RegId: rd_word = BlockId;
+        RegVersion: rd_word = BlockVersion;
+        RegCmd: writable = 1'b1;
+        RegStatus: rd_word = status_word;
+        RegIrqStatus: begin
+          rd_word  = WordW'(irq_status_q);
+          writable = 1'b1;
+        end
+        RegIrqEnable: begin
+          rd_word  = WordW'(irq_enable_q);
+          writable = 1'b1;
+        end
+        RegError: begin
+          rd_word  = {30'd0, pop_empty_q, cmd_refused_q};
+          writable = 1'b1;
+        end
+
+        RegLaneSelLo: begin
+          rd_word  = lane_sel_lo_word;
+          writable = 1'b1;
+        end
+        RegLaneSelHi: begin
+          rd_word  = lane_sel_hi_word;
+          writable = 1'b1;
+        end
+        RegVecMaskLo: begin
+          rd_word  = vec_mask_q[31:0];
+          writable = 1'b1;
+        end
+        RegVecMaskHi: begin
+          rd_word  = vec_mask_q[63:32];
+          writable = 1'b1;
+        end
+        RegIdleValueLo: begin
+          rd_word  = idle_value_q[31:0];
+          writable = 1'b1;
+        end
+        RegIdleValueHi: begin
+          rd_word  = idle_value_q[63:32];
+          writable = 1'b1;
+        end
+        RegIdleCareLo: begin
+          rd_word  = idle_care_q[31:0];
+          writable = 1'b1;
+        end
+        RegIdleCareHi: begin
+          rd_word  = idle_care_q[63:32];
+          writable = 1'b1;
+        end
+        RegIdleCfg: begin
+          rd_word  = idle_cfg_word;
+          writable = 1'b1;
+          illegal  = threshold_new < 10'(ThresholdMin);
+        end
+        RegCompCfg: begin
+          rd_word  = comp_cfg_word;
+          writable = 1'b1;
+          illegal  = max_depth_new < 4'(DepthMin) || max_depth_new > 4'(DepthMax);
+        end
+        RegTrigEnable: begin
+          rd_word  = WordW'(trig_en_q);
+          writable = 1'b1;
+        end
+        RegEvtEnable: begin
+          rd_word  = WordW'(evt_en_q);
+          writable = 1'b1;
+        end
+
+        RegTblCtrl: begin
+          rd_word  = WordW'(tbl_table_q);
+          writable = 1'b1;
+        end
+        RegTblIndex: begin
+          rd_word  = WordW'(tbl_index_q);
+          writable = 1'b1;
+        end
+        RegTblStatus: rd_word = tbl_status_word;
+        RegPreFromLo: begin
+          rd_word  = pre_from_q[31:0];
+          writable = 1'b1;
+        end
+        RegPreFromHi: begin
+          rd_word  = pre_from_q[63:32];
+          writable = 1'b1;
+        end
+        RegPreToLo: begin
+          rd_word  = pre_to_q[31:0];
+          writable = 1'b1;
+        end
+        RegPreToHi: begin
+          rd_word  = pre_to_q[63:32];
+          writable = 1'b1;
+        end
+        RegPreFlags: begin
+          rd_word  = {30'd0, pre_required_q, pre_forbidden_q};
+          writable = 1'b1;
+        end
+        RegPreCountLo: begin
+          rd_word  = pre_count_q[31:0];
+          writable = 1'b1;
+        end
+        RegPreCountHi: begin
+          rd_word  = {16'd0, pre_count_q[47:32]};
+          writable = 1'b1;
+        end
+        RegEvtStatus: rd_word = evt_status_word;
+
+        RegSamplesLo: begin
+          rd_word = probe_stat_i.samples[31:0];
+          hold_d = probe_stat_i.samples[63:32];
+          hold_load = 1'b1;
+        end
+        RegUnarmedLo: begin
+          rd_word = probe_stat_i.unarmed[31:0];
+          hold_d = probe_stat_i.unarmed[63:32];
+          hold_load = 1'b1;
+        end
+        RegTimestampLo: begin
+          rd_word = timestamp_i[31:0];
+          hold_d = timestamp_i[63:32];
+          hold_load = 1'b1;
+        end
+        RegStateOvfLo: begin
+          rd_word = dict_stat_i.ovf_count[31:0];
+          hold_d = {16'd0, dict_stat_i.ovf_count[47:32]};
+          hold_load = 1'b1;
+        end
+        RegTransOvfLo: begin
+          rd_word = trans_stat_i.ovf_count[31:0];
+          hold_d = {16'd0, trans_stat_i.ovf_count[47:32]};
+          hold_load = 1'b1;
+        end
+        RegSamplesHi, RegUnarmedHi, RegTimestampHi, RegStateOvfHi, RegTransOvfHi: begin
+          rd_word = hold_q;
+        end
+        RegStatesUsed: rd_word = WordW'(dict_stat_i.used);
+        RegTransUsed:  rd_word = WordW'(trans_stat_i.used);
+        RegTrigMerged: rd_word = trig_stat_i.merged;
+        RegEvtDrops:   rd_word = trig_stat_i.drops;
+
+        RegTxnUsed: rd_word = WordW'(match_stat_i.used);
+        RegTxnNew: rd_word = match_stat_i.txn_new;
+        RegTxnKnown: rd_word = match_stat_i.txn_known;
+        RegTxnEmpty: rd_word = match_stat_i.txn_empty;
+        RegTxnAbandon: rd_word = match_stat_i.txn_abandoned;
+        RegTxnRunaway: rd_word = match_stat_i.txn_runaway;
+        RegDropJobq: rd_word = match_stat_i.drop_jobq;
+        RegDropRing: rd_word = match_stat_i.drop_ring;
+        RegDropDir: rd_word = match_stat_i.drop_dir;
+        RegDropPool: rd_word = match_stat_i.drop_pool;
+        RegTxnLate: rd_word = match_stat_i.txn_late;
+        RegPoolFree: rd_word = WordW'(match_stat_i.pool_free);
+
+        RegTraceCtrl: begin
+          rd_word  = WordW'(trace_en_q);
+          writable = 1'b1;
+        end
+        RegTraceBaseLo: begin
+          rd_word  = trace_base_lo_word;
+          writable = 1'b1;
+          illegal  = trace_locked;
+        end
+        RegTraceBaseHi: begin
+          rd_word  = trace_base_hi_word;
+          writable = 1'b1;
+          illegal  = trace_locked;
+        end
+        RegTraceSize: begin
+          rd_word = trace_size_q;
+          writable = 1'b1;
+          illegal = trace_locked || trace_size_new[3:0] != 4'd0 ||
+              trace_size_new < WordW'(TraceSizeMin);
+        end
+        RegTraceRdPtr: begin
+          rd_word  = trace_rdptr_q;
+          writable = 1'b1;
+        end
+        RegTraceWrPtr:  rd_word = trace_stat_i.wrptr;
+        RegTraceWmark: begin
+          rd_word  = trace_wmark_q;
+          writable = 1'b1;
+        end
+        RegTraceLost:   rd_word = trace_stat_i.lost;
+        RegTraceStatus: rd_word = trace_status_word;
+        RegSweepCtrl: begin
+          rd_word  = WordW'(sweep_table_q);
+          writable = 1'b1;
+        end
+        RegSweepStatus: rd_word = sweep_status_word;
+
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // APB RESPONSE
+  logic wr_err;
+  logic wr_ok;
+  logic irq_status_write;
+  logic error_write;
+
+  assign wr_err = !mapped || !writable || illegal;
+  assign wr_ok = wr_access && !wr_err;
+  assign pslverr_o = access && (pwrite_i ? wr_err : !mapped);
+  assign prdata_o = rd_access ? rd_word : '0;
+  assign irq_status_write = wr_ok && addr == RegIrqStatus;
+  assign error_write = wr_ok && addr == RegError;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (rd_access && hold_load) begin
+      hold_q <= hold_d;
+    end
+  end
+
+  // COMMANDS
+  logic cmd_write;
+  logic tbl_read;
+  logic cmd_refused;
+  logic pop_empty;
+  logic preload_start;
+
+  assign cmd_write = wr_access && addr == RegCmd;
+
+  gz_regs_cmd u_cmd (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cmd_write_i       (cmd_write),
+      .cmd_data_i        (wr_data),
+      .cmd_err_i         (cmd_err_i),
+      .state_i           (state_i),
+      .trace_en_i        (trace_en_q),
+      .tbl_busy_i        (tbl_busy),
+      .evt_empty_i       (evt_empty_i),
+      .sweep_busy_i      (trace_stat_i.sweep_busy),
+      .trace_error_i     (trace_stat_i.error),
+      .sweep_table_i     (sweep_table_q),
+      .cmd_arm_o         (cmd_arm_o),
+      .cmd_disarm_o      (cmd_disarm_o),
+      .cmd_clear_o       (cmd_clear_o),
+      .cmd_preload_o     (cmd_preload_o),
+      .tbl_read_o        (tbl_read),
+      .refused_o         (cmd_refused),
+      .pop_empty_o       (pop_empty),
+      .evt_pop_o         (evt_pop_o),
+      .sweep_start_o     (sweep_start_o),
+      .sweep_sel_o       (sweep_sel_o),
+      .sweep_cancel_o    (sweep_cancel_o),
+      .trace_err_clr_o   (trace_err_clr_o),
+      .evt_data_valid_i  (evt_data_valid_i),
+      .evt_data_i        (evt_data_i),
+      .evt_valid_o       (evt_valid),
+      .evt_data_o        (evt_data),
+      .sweep_done_pulse_i(trace_stat_i.sweep_done_pulse),
+      .sweep_done_o      (sweep_done)
+  );
+
+  // TABLE ACCESS
+  logic tbl_done_pulse;
+
+  assign preload_start = cmd_preload_o && !cmd_err_i;
+
+  gz_regs_tbl u_tbl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .table_i         (tbl_table_q),
+      .index_i         (tbl_index_q),
+      .read_i          (tbl_read),
+      .preload_start_i (preload_start),
+      .pre_busy_i      (pre_busy_i),
+      .pre_done_i      (pre_done_i),
+      .pre_status_i    (pre_status_i),
+      .busy_o          (tbl_busy),
+      .done_pulse_o    (tbl_done_pulse),
+      .status_o        (tbl_status_word),
+      .data_o          (tbl_data),
+      .state_rd_req_o  (state_rd_req_o),
+      .state_rd_index_o(state_rd_index_o),
+      .state_rd_ack_i  (state_rd_ack_i),
+      .state_rd_data_i (state_rd_data_i),
+      .trans_rd_req_o  (trans_rd_req_o),
+      .trans_rd_index_o(trans_rd_index_o),
+      .trans_rd_ack_i  (trans_rd_ack_i),
+      .trans_rd_data_i (trans_rd_data_i),
+      .dir_rd_req_o    (dir_rd_req_o),
+      .dir_rd_index_o  (dir_rd_index_o),
+      .dir_rd_ack_i    (dir_rd_ack_i),
+      .dir_rd_data_i   (dir_rd_data_i),
+      .chunk_rd_req_o  (chunk_rd_req_o),
+      .chunk_rd_index_o(chunk_rd_index_o),
+      .chunk_rd_ack_i  (chunk_rd_ack_i),
+      .chunk_rd_data_i (chunk_rd_data_i)
+  );
+
+  // INTERRUPT
+  logic [NumIrq-1:0] irq_set;
+  logic [NumIrq-1:0] irq_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[NumSrc-1:0] = trig_stat_i.src_pulse;
+    irq_set[IrqDictFull] = dict_stat_i.fail_pulse;
+    irq_set[IrqTransFull] = trans_stat_i.fail_pulse;
+    irq_set[IrqDirFull] = match_stat_i.fail_pulse;
+    irq_set[IrqCmdErr] = cmd_refused;
+    irq_set[IrqTblDone] = tbl_done_pulse;
+    irq_set[IrqHalted] = halted_pulse_i;
+    irq_set[IrqDisarmed] = disarmed_pulse_i;
+    irq_set[IrqEvtDrop] = trig_stat_i.drop_pulse;
+    irq_set[IrqTrigMerged] = trig_stat_i.merge_pulse;
+    irq_set[IrqTxnDrop] = match_stat_i.drop_pulse;
+    irq_set[IrqTraceErr] = trace_stat_i.err_pulse;
+    irq_set[IrqTraceWmark] = trace_stat_i.wmark_pulse;
+    irq_set[IrqSweepDone] = trace_stat_i.sweep_done_pulse;
+  end
+
+  assign irq_clear = irq_status_write ? wr_data[NumIrq-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q  <= '0;
+      cmd_refused_q <= 1'b0;
+      pop_empty_q   <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      if (cmd_refused) begin
+        cmd_refused_q <= 1'b1;
+      end else if (error_write && wr_data[0]) begin
+        cmd_refused_q <= 1'b0;
+      end
+      if (pop_empty) begin
+        pop_empty_q <= 1'b1;
+      end else if (error_write && wr_data[1]) begin
+        pop_empty_q <= 1'b0;
+      end
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+
+  // REGISTER WRITES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < VecBytes; i++) begin
+        lane_sel_q[i] <= LaneW'(i);
+      end
+      vec_mask_q <= '1;
+      idle_value_q <= '0;
+      idle_care_q <= '0;
+      user_idle_en_q <= 1'b0;
+      learn_en_q <= 1'b1;
+      idle_threshold_q <= 10'd16;
+      max_depth_q <= 4'd8;
+      trig_en_q <= '1;
+      evt_en_q <= '1;
+      irq_enable_q <= '0;
+      tbl_table_q <= TBL_STATE;
+      tbl_index_q <= '0;
+      pre_from_q <= '0;
+      pre_to_q <= '0;
+      pre_forbidden_q <= 1'b0;
+      pre_required_q <= 1'b0;
+      pre_count_q <= '0;
+      trace_en_q <= 1'b0;
+      trace_base_q <= '0;
+      trace_size_q <= 32'h0000_1000;
+      trace_rdptr_q <= '0;
+      trace_wmark_q <= 32'h0000_0800;
+      sweep_table_q <= TBL_STATE;
+    end else if (wr_ok) begin
+      unique case (addr)
+        RegIrqEnable:
+        irq_enable_q <= NumIrq'(strobe_merge(WordW'(irq_enable_q), pwdata_i, strb_mask));
+        RegLaneSelLo: begin
+          for (int i = 0; i < VecBytes / 2; i++) begin
+            lane_sel_q[i] <= lane_sel_lo_new[8*i+:LaneW];
+          end
+        end
+        RegLaneSelHi: begin
+          for (int i = 0; i < VecBytes / 2; i++) begin
+            lane_sel_q[i+VecBytes/2] <= lane_sel_hi_new[8*i+:LaneW];
+          end
+        end
+        RegVecMaskLo: vec_mask_q[31:0] <= strobe_merge(vec_mask_q[31:0], pwdata_i, strb_mask);
+        RegVecMaskHi: vec_mask_q[63:32] <= strobe_merge(vec_mask_q[63:32], pwdata_i, strb_mask);
+        RegIdleValueLo: idle_value_q[31:0] <= strobe_merge(idle_value_q[31:0], pwdata_i, strb_mask);
+        RegIdleValueHi:
+        idle_value_q[63:32] <= strobe_merge(idle_value_q[63:32], pwdata_i, strb_mask);
+        RegIdleCareLo: idle_care_q[31:0] <= strobe_merge(idle_care_q[31:0], pwdata_i, strb_mask);
+        RegIdleCareHi: idle_care_q[63:32] <= strobe_merge(idle_care_q[63:32], pwdata_i, strb_mask);
+        RegIdleCfg: begin
+          idle_threshold_q <= threshold_new;
+          user_idle_en_q <= user_idle_en_new;
+          learn_en_q <= learn_en_new;
+        end
+        RegCompCfg: max_depth_q <= max_depth_new;
+        RegTrigEnable:
+        trig_en_q <= NumTrigSrc'(strobe_merge(WordW'(trig_en_q), pwdata_i, strb_mask));
+        RegEvtEnable: evt_en_q <= NumSrc'(strobe_merge(WordW'(evt_en_q), pwdata_i, strb_mask));
+
+        RegTblCtrl: tbl_table_q <= tbl_sel_e'(pstrb_i[0] ? pwdata_i[1:0] : tbl_table_q);
+        RegTblIndex:
+        tbl_index_q <= TblIndexW'(strobe_merge(WordW'(tbl_index_q), pwdata_i, strb_mask));
+        RegPreFromLo: pre_from_q[31:0] <= strobe_merge(pre_from_q[31:0], pwdata_i, strb_mask);
+        RegPreFromHi: pre_from_q[63:32] <= strobe_merge(pre_from_q[63:32], pwdata_i, strb_mask);
+        RegPreToLo: pre_to_q[31:0] <= strobe_merge(pre_to_q[31:0], pwdata_i, strb_mask);
+        RegPreToHi: pre_to_q[63:32] <= strobe_merge(pre_to_q[63:32], pwdata_i, strb_mask);
+        RegPreFlags: begin
+          if (pstrb_i[0]) begin
+            pre_forbidden_q <= pwdata_i[0];
+            pre_required_q  <= pwdata_i[1];
+          end
+        end
+        RegPreCountLo: pre_count_q[31:0] <= strobe_merge(pre_count_q[31:0], pwdata_i, strb_mask);
+        RegPreCountHi:
+        pre_count_q[47:32] <= 16'(strobe_merge(WordW'(pre_count_q[47:32]), pwdata_i, strb_mask));
+
+        RegTraceCtrl: begin
+          if (pstrb_i[0]) begin
+            trace_en_q <= pwdata_i[0];
+          end
+        end
+        RegTraceBaseLo:
+        trace_base_q[31:4] <= 28'(strobe_merge(trace_base_lo_word, pwdata_i, strb_mask) >> 4);
+        RegTraceBaseHi:
+        trace_base_q[47:32] <= 16'(strobe_merge(trace_base_hi_word, pwdata_i, strb_mask));
+        RegTraceSize: trace_size_q <= trace_size_new;
+        RegTraceRdPtr: trace_rdptr_q <= strobe_merge(trace_rdptr_q, pwdata_i, strb_mask);
+        RegTraceWmark: trace_wmark_q <= strobe_merge(trace_wmark_q, pwdata_i, strb_mask);
+        RegSweepCtrl: sweep_table_q <= tbl_sel_e'(pstrb_i[0] ? pwdata_i[1:0] : sweep_table_q);
+        default: ;
+      endcase
+    end
+  end
+
+  // OUTPUTS
+  always_comb begin
+    cfg_o = '0;
+    cfg_o.lane_sel = lane_sel_q;
+    cfg_o.vec_mask = vec_mask_q;
+    cfg_o.idle_value = idle_value_q;
+    cfg_o.idle_care = idle_care_q;
+    cfg_o.user_idle_en = user_idle_en_q;
+    cfg_o.learn_en = learn_en_q;
+    cfg_o.idle_threshold = idle_threshold_q;
+    cfg_o.max_depth = max_depth_q;
+    cfg_o.trig_en = trig_en_q;
+    cfg_o.evt_en = evt_en_q;
+  end
+
+  assign pre_from_vec_o = pre_from_q;
+  assign pre_to_vec_o = pre_to_q;
+  assign preload_o.forbidden = pre_forbidden_q;
+  assign preload_o.required = pre_required_q;
+  assign preload_o.count = pre_count_q;
+
+  assign trace_cfg_o.enable = trace_en_q;
+  assign trace_cfg_o.base = {trace_base_q, 4'd0};
+  assign trace_cfg_o.size = trace_size_q;
+  assign trace_cfg_o.rdptr = trace_rdptr_q;
+  assign trace_cfg_o.wmark = trace_wmark_q;
+
+  // The protection type is ignored, and the sweep record count has no
+  // register in the map.
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, trace_stat_i.sweep_records};
+
+  // ASSERTIONS
+  // APB protocol, with one wait cycle allowed only while pready was low in reset
+  `GZ_ASSERT(a_apb_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
+  `GZ_ASSERT(a_apb_access_after_setup, psel_i && penable_i |-> $past(psel_i) && (!$past(penable_i)
+                                       || !$past(pready_o)))
+  `GZ_ASSERT(a_apb_access_stable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i)
+                                  && (!pwrite_i || ($stable(pwdata_i) && $stable(pstrb_i))))
+  `GZ_ASSERT_KNOWN_IF(a_apb_ctrl_known, {penable_i, pwrite_i, paddr_i}, psel_i)
+  `GZ_ASSERT_KNOWN_IF(a_apb_wdata_known, {pwdata_i, pstrb_i}, psel_i && pwrite_i)
+  `GZ_ASSERT_KNOWN_IF(a_prdata_known, prdata_o, rd_access)
+  `GZ_ASSERT_KNOWN_IF(a_irq_known, irq_o, 1'b1)
+
+  `GZ_COVER(c_slverr, pslverr_o)
+  `GZ_COVER(c_irq_set_and_clear, (irq_set & irq_clear) != '0)
+
 endmodule
