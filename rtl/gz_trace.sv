@@ -48,7 +48,7 @@ module gz_trace
 
   `include "gz_assert.svh"
 
-  localparam int unsigned BufDepth = 32;
+  localparam int unsigned BufDepth = 16;
   localparam int unsigned BufCntW = $clog2(BufDepth + 1);
   localparam int unsigned MaxBurst = 16;
   localparam int unsigned Slots = 4;

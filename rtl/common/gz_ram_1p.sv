@@ -23,7 +23,7 @@ module gz_ram_1p #(
   localparam int unsigned Cols = (Width + MacroW - 1) / MacroW;
   localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
-  localparam bit UseFlops = (Depth * Width) <= 4096;
+  localparam bit UseFlops = (Depth * Width) < 4096;
 
   if (UseFlops) begin : g_flops
 
