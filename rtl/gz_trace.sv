@@ -55,6 +55,7 @@ module gz_trace
   localparam int unsigned SlotW = 2;
   localparam int unsigned LenW = 5;  // 1 to 16 beats
   localparam int unsigned FlushWait = 8;
+  localparam int unsigned IssueBeats = 8;
   localparam int unsigned BeatBytes = 16;
 
   typedef struct packed {
@@ -223,11 +224,11 @@ module gz_trace
   );
 
   // BURST FORMATION
-  // A burst goes out once 16 beats wait or the oldest waiting beat has waited FlushWait cycles.
+  // A burst goes out once 8 beats wait or the oldest waiting beat has waited FlushWait cycles.
   assign stopped = error_q || failing_q || rewind_valid_q || |(slot_valid_q & slot_err_q);
   assign issue = !aw_pending_q && !stopped && !restart && (outstanding_q < (SlotW + 1)'(Slots)) &&
                  (unassigned_q != '0) && (beats_limit != '0) &&
-                 ((unassigned_q >= BufCntW'(MaxBurst)) || (wait_q >= 4'(FlushWait)) ||
+                 ((unassigned_q >= BufCntW'(IssueBeats)) || (wait_q >= 4'(FlushWait)) ||
                   (BufCntW'(beats_limit) <= unassigned_q));
   assign issue_beats = (BufCntW'(beats_limit) < unassigned_q) ? beats_limit : LenW'(unassigned_q);
 
