@@ -1,0 +1,2123 @@
+// Transaction-level reference model and scoreboard of Guzheng-ELA.
+package gz_model_pkg;
+
+  // Members are read by the testbench outside this file, and the constant set follows the
+  // register map whole.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off DECLFILENAME */
+
+  // Constants and helpers of the model, kept in a class so that a testbench importing this
+  // package and its own register constants sees no clash
+  virtual class gz_model_defs;
+    // RUN STATES
+    localparam int unsigned StDisarmed = 0;
+    localparam int unsigned StArmed = 1;
+    localparam int unsigned StDraining = 2;
+    localparam int unsigned StHalted = 3;
+
+    // GEOMETRY
+    localparam int unsigned OverflowId = 2047;
+    localparam int unsigned DictEntries = 1040;
+    localparam int unsigned TransEntries = 4128;
+    localparam int unsigned DirEntries = 2064;
+    localparam int unsigned PoolChunks = 2048;
+    localparam int unsigned TriggerDelay = 16;
+    localparam int unsigned EventDepth = 64;
+    localparam int unsigned IdleSlots = 8;
+    localparam bit [47:0] CountMax = '1;
+
+    // SOURCES
+    localparam int unsigned SrcNewState = 0;
+    localparam int unsigned SrcNewTrans = 1;
+    localparam int unsigned SrcForbidden = 2;
+    localparam int unsigned SrcStateSat = 3;
+    localparam int unsigned SrcTransSat = 4;
+    localparam int unsigned SrcNewTxn = 5;
+    localparam int unsigned SrcLateTxn = 6;
+    localparam int unsigned SrcTxnSat = 7;
+
+    // IRQ_STATUS BITS
+    localparam int unsigned IrqDictFull = 8;
+    localparam int unsigned IrqTransFull = 9;
+    localparam int unsigned IrqDirFull = 10;
+    localparam int unsigned IrqCmdErr = 11;
+    localparam int unsigned IrqTblDone = 12;
+    localparam int unsigned IrqHalted = 13;
+    localparam int unsigned IrqDisarmed = 14;
+    localparam int unsigned IrqEvtDrop = 15;
+    localparam int unsigned IrqTrigMerged = 16;
+    localparam int unsigned IrqTxnDrop = 17;
+    localparam int unsigned IrqTraceErr = 18;
+    localparam int unsigned IrqTraceWmark = 19;
+    localparam int unsigned IrqSweepDone = 20;
+    localparam int unsigned IrqLateTxn = 6;
+
+    // COMMANDS
+    localparam int unsigned CmdArm = 0;
+    localparam int unsigned CmdDisarm = 1;
+    localparam int unsigned CmdClear = 2;
+    localparam int unsigned CmdPreload = 3;
+    localparam int unsigned CmdTblRead = 4;
+    localparam int unsigned CmdEvtPop = 5;
+    localparam int unsigned CmdSweepStart = 6;
+    localparam int unsigned CmdSweepCancel = 7;
+    localparam int unsigned CmdTraceErrClr = 8;
+
+    // REGISTER OFFSETS
+    localparam bit [11:0] RegId = 12'h000;
+    localparam bit [11:0] RegVersion = 12'h004;
+    localparam bit [11:0] RegCmd = 12'h008;
+    localparam bit [11:0] RegStatus = 12'h00C;
+    localparam bit [11:0] RegIrqStatus = 12'h010;
+    localparam bit [11:0] RegIrqEnable = 12'h014;
+    localparam bit [11:0] RegError = 12'h018;
+    localparam bit [11:0] RegLaneSelLo = 12'h020;
+    localparam bit [11:0] RegLaneSelHi = 12'h024;
+    localparam bit [11:0] RegVecMaskLo = 12'h028;
+    localparam bit [11:0] RegVecMaskHi = 12'h02C;
+    localparam bit [11:0] RegIdleValueLo = 12'h030;
+    localparam bit [11:0] RegIdleValueHi = 12'h034;
+    localparam bit [11:0] RegIdleCareLo = 12'h038;
+    localparam bit [11:0] RegIdleCareHi = 12'h03C;
+    localparam bit [11:0] RegIdleCfg = 12'h040;
+    localparam bit [11:0] RegCompCfg = 12'h044;
+    localparam bit [11:0] RegTrigEnable = 12'h048;
+    localparam bit [11:0] RegEvtEnable = 12'h04C;
+    localparam bit [11:0] RegTblCtrl = 12'h060;
+    localparam bit [11:0] RegTblIndex = 12'h064;
+    localparam bit [11:0] RegTblStatus = 12'h068;
+    localparam bit [11:0] RegTblData0 = 12'h070;
+    localparam bit [11:0] RegPreFromLo = 12'h090;
+    localparam bit [11:0] RegPreFromHi = 12'h094;
+    localparam bit [11:0] RegPreToLo = 12'h098;
+    localparam bit [11:0] RegPreToHi = 12'h09C;
+    localparam bit [11:0] RegPreFlags = 12'h0A0;
+    localparam bit [11:0] RegPreCountLo = 12'h0A4;
+    localparam bit [11:0] RegPreCountHi = 12'h0A8;
+    localparam bit [11:0] RegEvtData0 = 12'h0B0;
+    localparam bit [11:0] RegEvtStatus = 12'h0C0;
+    localparam bit [11:0] RegSamplesLo = 12'h100;
+    localparam bit [11:0] RegSamplesHi = 12'h104;
+    localparam bit [11:0] RegUnarmedLo = 12'h108;
+    localparam bit [11:0] RegUnarmedHi = 12'h10C;
+    localparam bit [11:0] RegTimestampLo = 12'h110;
+    localparam bit [11:0] RegTimestampHi = 12'h114;
+    localparam bit [11:0] RegStatesUsed = 12'h118;
+    localparam bit [11:0] RegTransUsed = 12'h11C;
+    localparam bit [11:0] RegStateOvfLo = 12'h120;
+    localparam bit [11:0] RegStateOvfHi = 12'h124;
+    localparam bit [11:0] RegTransOvfLo = 12'h128;
+    localparam bit [11:0] RegTransOvfHi = 12'h12C;
+    localparam bit [11:0] RegTrigMerged = 12'h130;
+    localparam bit [11:0] RegEvtDrops = 12'h134;
+    localparam bit [11:0] RegTxnUsed = 12'h140;
+    localparam bit [11:0] RegTxnNew = 12'h144;
+    localparam bit [11:0] RegTxnLate = 12'h168;
+    localparam bit [11:0] RegPoolFree = 12'h16C;
+    localparam bit [11:0] RegIdleId0 = 12'h180;
+    localparam bit [11:0] RegIdleId7 = 12'h19C;
+    localparam bit [11:0] RegTraceCtrl = 12'h1C0;
+    localparam bit [11:0] RegTraceBaseLo = 12'h1C4;
+    localparam bit [11:0] RegTraceBaseHi = 12'h1C8;
+    localparam bit [11:0] RegTraceSize = 12'h1CC;
+    localparam bit [11:0] RegTraceRdptr = 12'h1D0;
+    localparam bit [11:0] RegTraceWrptr = 12'h1D4;
+    localparam bit [11:0] RegTraceWmark = 12'h1D8;
+    localparam bit [11:0] RegTraceLost = 12'h1DC;
+    localparam bit [11:0] RegTraceStatus = 12'h1E0;
+    localparam bit [11:0] RegSweepCtrl = 12'h1E4;
+    localparam bit [11:0] RegSweepStatus = 12'h1E8;
+
+    // TRANSACTION COUNTERS, one word each from TXN_NEW
+    localparam int unsigned TxnNew = 0;
+    localparam int unsigned TxnKnown = 1;
+    localparam int unsigned TxnEmpty = 2;
+    localparam int unsigned TxnAbandon = 3;
+    localparam int unsigned TxnRunaway = 4;
+    localparam int unsigned DropJobq = 5;
+    localparam int unsigned DropRing = 6;
+    localparam int unsigned DropDir = 7;
+    localparam int unsigned DropPool = 8;
+    localparam int unsigned TxnLate = 9;
+    localparam int unsigned TxnCounters = 10;
+
+    // TABLE IDS OF THE HASH
+    localparam int unsigned HashDict = 1;
+    localparam int unsigned HashTrans = 2;
+    localparam int unsigned HashDir = 3;
+
+    static function bit [63:0] splitmix64(bit [63:0] x);
+      bit [63:0] z;
+      z = x + 64'h9E3779B97F4A7C15;
+      z = (z ^ (z >> 30)) * 64'hBF58476D1CE4E5B9;
+      z = (z ^ (z >> 27)) * 64'h94D049BB133111EB;
+      return z ^ (z >> 31);
+    endfunction
+
+    static function bit [47:0] sat_add48(bit [47:0] a, bit [47:0] b);
+      bit [48:0] sum;
+      sum = {1'b0, a} + {1'b0, b};
+      return sum[48] ? CountMax : sum[47:0];
+    endfunction
+
+    static function bit [31:0] sat_inc32(bit [31:0] a);
+      return (a == '1) ? a : a + 1;
+    endfunction
+
+    static function int popcount32(bit [31:0] v);
+      int n = 0;
+      for (int i = 0; i < 32; i++) n += v[i];
+      return n;
+    endfunction
+  endclass
+
+  // D-LEFT TABLE
+
+  // Keys up to 64 bits. The hash reads the low hash_width bits of the key, so the
+  // directory can carry its runaway flag above the signature.
+  class gz_dleft extends gz_model_defs;
+    int unsigned table_id;
+    int unsigned hash_width;
+    int unsigned set_bits;
+    int unsigned sets;
+    int unsigned stash_size;
+    int unsigned banks = 4;
+    int unsigned ways = 4;
+    int unsigned main_entries;
+    bit [63:0] masks[4][];
+    bit [63:0] keys[];
+    bit valid[];
+    int set_fill[4][];
+    int stash_used;
+    int used;
+    int index_of[bit [63:0]];
+    string insert_log[$];  // replayed by the placement cross-check
+
+    function new(int unsigned id, int unsigned key_bits, int unsigned index_bits,
+                 int unsigned stash_slots);
+      bit [63:0] width_mask;
+      table_id = id;
+      hash_width = key_bits;
+      set_bits = index_bits;
+      sets = 1 << index_bits;
+      stash_size = stash_slots;
+      main_entries = banks * sets * ways;
+      width_mask = (hash_width >= 64) ? '1 : ((64'd1 << hash_width) - 1);
+      for (int b = 0; b < banks; b++) begin
+        masks[b] = new[set_bits];
+        for (int i = 0; i < set_bits; i++) begin
+          masks[b][i] = splitmix64(64'(table_id * 4096 + b * 256 + i)) & width_mask;
+        end
+        set_fill[b] = new[sets];
+      end
+      keys  = new[main_entries + stash_size];
+      valid = new[main_entries + stash_size];
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (valid[i]) begin
+        valid[i] = 1'b0;
+        keys[i]  = '0;
+      end
+      for (int b = 0; b < banks; b++) foreach (set_fill[b][s]) set_fill[b][s] = 0;
+      stash_used = 0;
+      used = 0;
+      index_of.delete();
+      insert_log.push_back($sformatf("%0d clear", table_id));
+    endfunction
+
+    function int set_of(int bank, bit [63:0] key);
+      int s = 0;
+      for (int i = 0; i < set_bits; i++) s |= int'(^(key & masks[bank][i])) << i;
+      return s;
+    endfunction
+
+    function int lookup(bit [63:0] key);
+      if (index_of.exists(key)) return index_of[key];
+      return -1;
+    endfunction
+
+    function bit can_insert(bit [63:0] key);
+      if (stash_used < stash_size) return 1'b1;
+      for (int b = 0; b < banks; b++) if (set_fill[b][set_of(b, key)] < ways) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Returns the new index, or -1 when the four candidate sets and the stash are full
+    function int insert(bit [63:0] key);
+      int best_bank = -1;
+      int best_fill = ways;
+      int set_index[4];
+      int index;
+      for (int b = 0; b < banks; b++) begin
+        set_index[b] = set_of(b, key);
+        if (set_fill[b][set_index[b]] < best_fill) begin
+          best_fill = set_fill[b][set_index[b]];
+          best_bank = b;
+        end
+      end
+      if (best_bank >= 0) begin
+        index = best_bank * sets * ways + set_index[best_bank] * ways + best_fill;
+        set_fill[best_bank][set_index[best_bank]]++;
+      end else if (stash_used < stash_size) begin
+        index = main_entries + stash_used;
+        stash_used++;
+      end else begin
+        insert_log.push_back($sformatf("%0d insert %0h -1", table_id, key));
+        return -1;
+      end
+      insert_log.push_back($sformatf("%0d insert %0h %0d", table_id, key, index));
+      valid[index]  = 1'b1;
+      keys[index]   = key;
+      index_of[key] = index;
+      used++;
+      return index;
+    endfunction
+  endclass
+
+  // TRANSACTION HALF
+
+  // One directory entry as the model keeps it
+  class gz_txn_entry;
+    string content;
+    bit [43:0] signature;
+    bit runaway;
+    bit [47:0] count;
+    int chunks;
+    int head;
+    int max_depth;
+    bit [15:0] tokens[$];
+  endclass
+
+  // Idle detector, framing, compressor, signature and matcher decision. A transaction is
+  // identified by its symbols and runaway flag, which fix its tokens.
+  class gz_txn_model extends gz_model_defs;
+    // configuration taken at ARM
+    bit learn_en;
+    int unsigned threshold;
+    int unsigned max_depth;
+
+    // learned idle table
+    int learned[$];
+
+    // per arm
+    bit seen_idle;
+    bit txn_open;
+    bit skipping;
+    bit sym_valid;
+    int sym_id;
+    bit sym_user_idle;
+    int sym_length;
+    int learn_length;
+    bit sym_idle;
+    bit sym_in_txn;
+
+    // open transaction: symbols, compressor state and signature
+    int sym_ids[$];
+    int sym_lengths[$];
+    bit [15:0] tokens[$];  // tokens so far, partial symbols not included
+    int region_tokens[$];  // tokens of each literal of the region, oldest first
+    bit block_mode;
+    int depth;
+    int repeats;
+    int partials;
+    bit [43:0] signature;
+
+    // state before the last symbol, for a cut
+    bit [15:0] saved_tokens[$];
+    int saved_region_tokens[$];
+    bit saved_block_mode;
+    int saved_depth;
+    int saved_repeats;
+    int saved_partials;
+    bit [43:0] saved_signature;
+
+    // directory and pool
+    gz_dleft dir;
+    gz_txn_entry entries[int];
+    int index_of_content[string];
+    int chunks_used;
+    int chunk_owner[int];  // directory index of each allocated chunk
+    bit heads_exact;  // no late store has taken chunks at engine time
+    bit [31:0] counters[TxnCounters];
+    bit txn_sat;
+    bit dir_full;
+    bit drop_seen;
+    int first_dir_fail_used = -1;
+    bit [127:0] matcher_records[$];
+    bit [63:0] signature_keys[26];
+
+    // result of the last sample
+    bit new_txn;
+    bit new_runaway;
+    int new_index;
+
+    function new();
+      dir = new(HashDir, 44, 7, 16);
+      for (int i = 0; i < 26; i++) signature_keys[i] = splitmix64(64'h4000 + 64'(i));
+      clear();
+    endfunction
+
+    function void clear();
+      learned.delete();
+      dir.clear();
+      entries.delete();
+      index_of_content.delete();
+      chunks_used = 0;
+      chunk_owner.delete();
+      heads_exact = 1'b1;
+      foreach (counters[i]) counters[i] = '0;
+      txn_sat = 1'b0;
+      dir_full = 1'b0;
+      drop_seen = 1'b0;
+      first_dir_fail_used = -1;
+      matcher_records.delete();
+      txn_open = 1'b0;
+      end_arm();
+    endfunction
+
+    function void arm(bit learn, int unsigned count_threshold, int unsigned block_depth);
+      learn_en  = learn;
+      threshold = (count_threshold < 2) ? 2 : count_threshold;
+      max_depth = (block_depth < 2) ? 2 : (block_depth > 8) ? 8 : block_depth;
+      end_arm();
+    endfunction
+
+    // DISARM or halt: the open transaction is abandoned, the open run is no symbol
+    function void end_arm();
+      if (txn_open) counters[TxnAbandon] = sat_inc32(counters[TxnAbandon]);
+      seen_idle = 1'b0;
+      txn_open  = 1'b0;
+      skipping  = 1'b0;
+      sym_valid = 1'b0;
+      open_transaction();
+    endfunction
+
+    function bit is_learned(int id);
+      foreach (learned[i]) if (learned[i] == id) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void sample (int id, bit user_idle);
+      bit idle;
+      new_txn = 1'b0;
+      new_runaway = 1'b0;
+      new_index = 0;
+
+      // run symbols, split on ID, on user idle match and every 16,384 samples
+      if (sym_valid && id == sym_id && user_idle == sym_user_idle) begin
+        learn_length++;
+        if (sym_length == 16384) begin
+          end_symbol();
+          sym_length = 1;
+          sym_in_txn = txn_open;
+        end else begin
+          sym_length++;
+        end
+      end else begin
+        if (sym_valid) end_symbol();
+        sym_valid = 1'b1;
+        sym_id = id;
+        sym_user_idle = user_idle;
+        sym_length = 1;
+        learn_length = 1;
+        sym_idle = user_idle || is_learned(id);
+      end
+
+      // idle detector
+      idle = user_idle || is_learned(id);
+      if (!idle && learn_en && id != OverflowId && learn_length == int'(threshold) &&
+          learned.size() < IdleSlots) begin
+        learned.push_back(id);
+        idle = 1'b1;
+        sym_idle = 1'b1;
+      end
+
+      // framing
+      if (idle) begin
+        if (txn_open) close(1'b0);
+        skipping  = 1'b0;
+        seen_idle = 1'b1;
+      end else if (!txn_open && seen_idle && !skipping) begin
+        txn_open = 1'b1;
+        open_transaction();
+      end
+      if (sym_length == 1) sym_in_txn = txn_open;
+    endfunction
+
+    function void open_transaction();
+      sym_ids.delete();
+      sym_lengths.delete();
+      tokens.delete();
+      region_tokens.delete();
+      block_mode = 1'b0;
+      depth = 0;
+      repeats = 0;
+      partials = 0;
+      signature = '0;
+    endfunction
+
+    // A symbol ended: hand it to the compressor when it belongs to the open transaction
+    function void end_symbol();
+      if (!(sym_in_txn && txn_open && !sym_idle)) return;
+      save_state();
+      add_symbol(sym_id, sym_length);
+      if (token_count() > 256) begin
+        // cut before this symbol
+        restore_state();
+        counters[TxnRunaway] = sat_inc32(counters[TxnRunaway]);
+        close(1'b1);
+        skipping = 1'b1;
+      end
+    endfunction
+
+    // COMPRESSOR
+
+    function void save_state();
+      saved_tokens = tokens;
+      saved_region_tokens = region_tokens;
+      saved_block_mode = block_mode;
+      saved_depth = depth;
+      saved_repeats = repeats;
+      saved_partials = partials;
+      saved_signature = signature;
+    endfunction
+
+    function void restore_state();
+      void'(sym_ids.pop_back());
+      void'(sym_lengths.pop_back());
+      tokens = saved_tokens;
+      region_tokens = saved_region_tokens;
+      block_mode = saved_block_mode;
+      depth = saved_depth;
+      repeats = saved_repeats;
+      partials = saved_partials;
+      signature = saved_signature;
+    endfunction
+
+    function bit symbol_equal(int a, int b);
+      return sym_ids[a] == sym_ids[b] && sym_lengths[a] == sym_lengths[b];
+    endfunction
+
+    function int push_literal(int i);
+      tokens.push_back({2'b00, 3'b000, 11'(sym_ids[i])});
+      if (sym_lengths[i] == 1) return 1;
+      tokens.push_back({2'b01, 14'(sym_lengths[i] - 1)});
+      return 2;
+    endfunction
+
+    // Tokens if the transaction closed now
+    function int token_count();
+      int count;
+      int n;
+      count = tokens.size();
+      n = sym_ids.size();
+      for (int i = n - partials; i < n; i++) count += (sym_lengths[i] == 1) ? 1 : 2;
+      return count;
+    endfunction
+
+    function void add_symbol(int id, int length);
+      int n;
+      sym_ids.push_back(id);
+      sym_lengths.push_back(length);
+      signature = signature_step(signature, id, length);
+      n = sym_ids.size();
+
+      if (block_mode) begin
+        if (symbol_equal(n - 1, n - 1 - depth)) begin
+          partials++;
+          if (partials == depth) begin
+            partials = 0;
+            repeats++;
+            tokens[tokens.size()-1] = block_token(depth, repeats);
+            if (repeats == 2047) begin
+              block_mode = 1'b0;
+              region_tokens.delete();
+            end
+          end
+          return;
+        end
+        // the differing symbol ends the block and starts the region alone
+        for (int i = n - 1 - partials; i < n - 1; i++) void'(push_literal(i));
+        partials   = 0;
+        block_mode = 1'b0;
+        region_tokens.delete();
+        region_tokens.push_back(push_literal(n - 1));
+        return;
+      end
+
+      region_tokens.push_back(push_literal(n - 1));
+      for (int d = 2; d <= int'(max_depth); d++) begin
+        bit found;
+        if (region_tokens.size() < 2 * d) continue;
+        found = 1'b1;
+        for (int k = 0; k < d; k++) if (!symbol_equal(n - 1 - k, n - 1 - k - d)) found = 1'b0;
+        if (found) begin
+          for (int k = 0; k < d; k++) begin
+            int literal_tokens;
+            literal_tokens = region_tokens.pop_back();
+            for (int t = 0; t < literal_tokens; t++) void'(tokens.pop_back());
+          end
+          tokens.push_back(block_token(d, 1));
+          block_mode = 1'b1;
+          depth = d;
+          repeats = 1;
+          partials = 0;
+          return;
+        end
+      end
+    endfunction
+
+    function bit [15:0] block_token(int d, int count);
+      return {2'b10, 3'(d - 1), 11'(count)};
+    endfunction
+
+    // Tokens of the open transaction as stored at a close now
+    function void closed_tokens(ref bit [15:0] result[$]);
+      int n;
+      result = tokens;
+      n = sym_ids.size();
+      for (int i = n - partials; i < n; i++) begin
+        result.push_back({2'b00, 3'b000, 11'(sym_ids[i])});
+        if (sym_lengths[i] > 1) result.push_back({2'b01, 14'(sym_lengths[i] - 1)});
+      end
+    endfunction
+
+    // SIGNATURE
+
+    function bit [43:0] signature_step(bit [43:0] h, int id, int length);
+      bit [24:0] x;
+      bit [63:0] f;
+      bit [43:0] rotated;
+      x = 25'((length - 1) * 2048 + id);
+      f = signature_keys[25];
+      for (int i = 0; i < 25; i++) if (x[i]) f ^= signature_keys[i];
+      rotated = {h[38:0], h[43:39]};
+      return rotated + f[43:0];
+    endfunction
+
+    // MATCHER
+
+    function string content_key(bit runaway);
+      string key;
+      key = runaway ? "R" : "C";
+      foreach (sym_ids[i]) key = {key, $sformatf(" %0d*%0d", sym_ids[i], sym_lengths[i])};
+      return key;
+    endfunction
+
+    function bit [127:0] matcher_record(int source, int index, bit runaway);
+      bit [127:0] record;
+      record = '0;
+      record[127:124] = 4'd1;
+      record[116+source] = 1'b1;
+      record[93:82] = 12'(index);
+      record[80] = runaway;
+      return record;
+    endfunction
+
+    function void close(bit runaway);
+      string content;
+      bit [15:0] stored_tokens[$];
+      bit [63:0] key;
+      int chunks;
+      int index;
+      bit late;
+      txn_open = 1'b0;
+      if (sym_ids.size() == 0) begin
+        counters[TxnEmpty] = sat_inc32(counters[TxnEmpty]);
+        return;
+      end
+      content = content_key(runaway);
+      key = {19'b0, runaway, signature};
+
+      // hit: equal content under the same signature
+      if (index_of_content.exists(content)) begin
+        gz_txn_entry entry;
+        index = index_of_content[content];
+        entry = entries[index];
+        counters[TxnKnown] = sat_inc32(counters[TxnKnown]);
+        if (entry.count == CountMax - 1) begin
+          txn_sat = 1'b1;
+          matcher_records.push_back(matcher_record(SrcTxnSat, index, runaway));
+        end
+        entry.count = sat_add48(entry.count, 1);
+        open_transaction();
+        return;
+      end
+
+      // miss, or a collision with another transaction of this signature
+      late = dir.lookup(key) >= 0;
+      closed_tokens(stored_tokens);
+      chunks = (stored_tokens.size() + 3) / 4;
+      if (!dir.can_insert(key)) begin
+        // the insert is tried and fails, so the full status is set as for the other tables
+        if (!dir_full) first_dir_fail_used = dir.used;
+        dir_full = 1'b1;
+        drop(DropDir);
+      end else if (chunks_used + chunks > PoolChunks) begin
+        drop(DropPool);
+      end else begin
+        gz_txn_entry entry;
+        index = dir.insert(key);
+        entry = new();
+        entry.content = content;
+        entry.signature = signature;
+        entry.runaway = runaway;
+        entry.count = 48'd1;
+        entry.chunks = chunks;
+        entry.head = chunks_used;
+        entry.max_depth = max_depth;
+        entry.tokens = stored_tokens;
+        entries[index] = entry;
+        index_of_content[content] = index;
+        for (int c = 0; c < chunks; c++) chunk_owner[chunks_used+c] = index;
+        chunks_used += chunks;
+        if (late) heads_exact = 1'b0;
+        if (late) begin
+          counters[TxnLate] = sat_inc32(counters[TxnLate]);
+          matcher_records.push_back(matcher_record(SrcLateTxn, index, runaway));
+        end else begin
+          counters[TxnNew] = sat_inc32(counters[TxnNew]);
+          new_txn = 1'b1;
+          new_runaway = runaway;
+          new_index = index;
+        end
+      end
+      open_transaction();
+    endfunction
+
+    function void drop(int counter);
+      counters[counter] = sat_inc32(counters[counter]);
+      drop_seen = 1'b1;
+    endfunction
+  endclass
+
+  // REFERENCE MODEL
+
+  class gz_model extends gz_model_defs;
+    // run control
+    int unsigned run_state;
+    int unsigned state_before;
+    int unsigned drain_target;
+    bit tbl_busy;
+    bit sweep_busy;
+    bit trace_error;
+    longint unsigned edge_count;
+
+    // shadow configuration and other writable registers
+    bit [31:0] lane_sel_lo;
+    bit [31:0] lane_sel_hi;
+    bit [63:0] vec_mask;
+    bit [63:0] idle_value;
+    bit [63:0] idle_care;
+    bit [31:0] idle_cfg;
+    bit [31:0] comp_cfg;
+    bit [31:0] trig_enable;
+    bit [31:0] evt_enable;
+    bit [31:0] irq_status;
+    bit [31:0] irq_enable;
+    bit [31:0] error_bits;
+    bit [31:0] tbl_ctrl;
+    bit [31:0] tbl_index;
+    bit [31:0] tbl_status;
+    bit [63:0] pre_from;
+    bit [63:0] pre_to;
+    bit [31:0] pre_flags;
+    bit [47:0] pre_count;
+    bit [31:0] trace_ctrl;
+    bit [47:0] trace_base;
+    bit [31:0] trace_size;
+    bit [31:0] trace_rdptr;
+    bit [31:0] trace_wmark;
+    bit [31:0] sweep_ctrl;
+    bit last_write_slverr;
+    bit reads_tracked;  // apb_read has been called: _HI words come from the holding register
+    bit [31:0] holding;
+    bit [63:0] timestamp_read;
+    bit evt_data_valid;
+    bit timing_drops_allowed;
+
+    // active configuration
+    bit [4:0] act_lane[8];
+    bit [63:0] act_mask;
+    bit [63:0] act_idle_value;
+    bit [63:0] act_idle_care;
+    bit act_user_idle_en;
+    bit act_learn_en;
+    int unsigned act_threshold;
+    int unsigned act_max_depth;
+    bit [5:0] act_trig_en;
+    bit [7:0] act_evt_en;
+
+    // counters and status
+    bit [63:0] samples;
+    bit [63:0] unarmed;
+    bit [63:0] timestamp;
+    bit [47:0] trans_ovf;
+    bit [31:0] trig_merged;
+    bit [31:0] evt_drops;
+    bit dict_full;
+    bit trans_full;
+    bit dir_full;
+    bit txn_sat;
+    int first_trans_fail_used = -1;
+    int first_dict_fail_used = -1;
+
+    // tables
+    gz_dleft dict;
+    gz_dleft trans;
+    gz_txn_model txn;
+    bit [47:0] state_count[2048];
+    bit [47:0] trans_count[TransEntries];
+    bit trans_forbidden[TransEntries];
+    bit trans_required[TransEntries];
+
+    // transition recorder
+    bit first_pending;
+    int prev_id;
+    int run_length;
+    int run_entry;  // self-loop entry of the current run, -1 when its insert failed
+
+    // trigger
+    longint unsigned fire_edges[$];
+    bit trig_q;
+
+    // events
+    bit [127:0] exp_events[$];
+    bit [127:0] exp_matcher_events[$];  // late and saturation records, order among samples open
+    int evt_level;
+    bit evt_level_known;
+
+    // bookkeeping for the invariants
+    longint unsigned pairs;  // taken samples that had a predecessor in their arm
+    longint unsigned exits[2048];
+    longint unsigned ovf_exits[2048];
+    longint unsigned trans_sample_inserts;
+    longint unsigned trans_preload_inserts;
+    longint unsigned new_trans_raised;
+    longint unsigned dict_sample_inserts;
+    longint unsigned dict_preload_inserts;
+    longint unsigned new_state_raised;
+    longint unsigned records_made;
+    bit count_preloaded;
+    bit count_saturated;
+
+    function new();
+      dict  = new(HashDict, 64, 6, 16);
+      trans = new(HashTrans, 22, 8, 32);
+      txn   = new();
+      reset();
+    endfunction
+
+    // RESET AND CLEAR
+
+    function void reset();
+      run_state = StDisarmed;
+      state_before = StDisarmed;
+      drain_target = StDisarmed;
+      tbl_busy = 1'b0;
+      sweep_busy = 1'b0;
+      trace_error = 1'b0;
+      edge_count = 0;
+
+      lane_sel_lo = 32'h03020100;
+      lane_sel_hi = 32'h07060504;
+      vec_mask = '1;
+      idle_value = '0;
+      idle_care = '0;
+      idle_cfg = 32'h00020010;
+      comp_cfg = 32'd8;
+      trig_enable = 32'h3F;
+      evt_enable = 32'hFF;
+      irq_status = '0;
+      irq_enable = '0;
+      error_bits = '0;
+      tbl_ctrl = '0;
+      tbl_index = '0;
+      tbl_status = '0;
+      pre_from = '0;
+      pre_to = '0;
+      pre_flags = '0;
+      pre_count = '0;
+      trace_ctrl = '0;
+      trace_base = '0;
+      trace_size = 32'h1000;
+      trace_rdptr = '0;
+      trace_wmark = 32'h800;
+      sweep_ctrl = '0;
+      last_write_slverr = 1'b0;
+      reads_tracked = 1'b0;
+      holding = '0;
+      timestamp_read = '0;
+      evt_data_valid = 1'b0;
+      timing_drops_allowed = 1'b0;
+      copy_shadow();
+
+      timestamp = '0;
+      trig_q = 1'b0;
+      fire_edges.delete();
+      unarmed = '0;
+      clear_tables();
+      txn.clear();
+      first_trans_fail_used = -1;
+      first_dict_fail_used = -1;
+      first_pending = 1'b1;
+      prev_id = -1;
+      run_length = 0;
+      run_entry = -1;
+    endfunction
+
+    function void clear_tables();
+      dict.clear();
+      trans.clear();
+      foreach (state_count[i]) state_count[i] = '0;
+      foreach (trans_count[i]) begin
+        trans_count[i] = '0;
+        trans_forbidden[i] = 1'b0;
+        trans_required[i] = 1'b0;
+      end
+      samples = '0;
+      unarmed = '0;
+      trans_ovf = '0;
+      trig_merged = '0;
+      evt_drops = '0;
+      dict_full = 1'b0;
+      trans_full = 1'b0;
+      dir_full = 1'b0;
+      txn_sat = 1'b0;
+      exp_events.delete();
+      exp_matcher_events.delete();
+      evt_level = 0;
+      evt_level_known = 1'b1;
+      pairs = 0;
+      foreach (exits[i]) begin
+        exits[i] = 0;
+        ovf_exits[i] = 0;
+      end
+      trans_sample_inserts = 0;
+      trans_preload_inserts = 0;
+      new_trans_raised = 0;
+      dict_sample_inserts = 0;
+      dict_preload_inserts = 0;
+      new_state_raised = 0;
+      records_made = 0;
+      count_preloaded = 1'b0;
+      count_saturated = 1'b0;
+    endfunction
+
+    function void copy_shadow();
+      for (int i = 0; i < 4; i++) begin
+        act_lane[i]   = lane_sel_lo[8*i+:5];
+        act_lane[i+4] = lane_sel_hi[8*i+:5];
+      end
+      act_mask = vec_mask;
+      act_idle_value = idle_value;
+      act_idle_care = idle_care;
+      act_user_idle_en = idle_cfg[16];
+      act_learn_en = idle_cfg[17];
+      act_threshold = 32'(idle_cfg[9:0]);
+      act_max_depth = 32'(comp_cfg[3:0]);
+      act_trig_en = trig_enable[5:0];
+      act_evt_en = evt_enable[7:0];
+    endfunction
+
+    // PER-EDGE INPUTS
+
+    function void edge_inputs(bit dbg_valid, bit [255:0] dbg_data, bit halt, bit trig_ack);
+      bit fire;
+      bit free;
+      state_before = run_state;
+
+      // trigger channel
+      fire = 1'b0;
+      while (fire_edges.size() > 0 && fire_edges[0] <= edge_count) begin
+        if (fire_edges[0] == edge_count) fire = 1'b1;
+        fire_edges.delete(0);
+      end
+      free = !trig_q && !trig_ack;
+      if (trig_q && trig_ack) trig_q = 1'b0;
+      if (fire && free) begin
+        trig_q = 1'b1;
+      end else if (fire) begin
+        trig_merged = sat_inc32(trig_merged);
+        irq_status[IrqTrigMerged] = 1'b1;
+      end
+
+      if (dbg_valid) begin
+        if (state_before == StArmed) take_sample(dbg_data);
+        else unarmed++;
+      end
+
+      if (halt && state_before == StArmed) begin
+        run_state = StDraining;
+        drain_target = StHalted;
+        end_arm();
+      end
+
+      timestamp++;
+      edge_count++;
+    endfunction
+
+    function bit exp_trig();
+      return trig_q;
+    endfunction
+
+    function void drain_done();
+      if (run_state != StDraining) return;
+      run_state = drain_target;
+      if (state_before == StDraining) state_before = drain_target;
+      if (drain_target == StHalted) irq_status[IrqHalted] = 1'b1;
+      else irq_status[IrqDisarmed] = 1'b1;
+    endfunction
+
+    // Hooks for state the model cannot time on its own (table request, sweep, trace error)
+    function void note_busy(bit table_request, bit sweep_running, bit trace_failed);
+      tbl_busy = table_request;
+      sweep_busy = sweep_running;
+      trace_error = trace_failed;
+    endfunction
+
+    // SAMPLE PATH
+
+    function bit [63:0] probe_vector(bit [255:0] dbg_data);
+      bit [63:0] raw;
+      for (int i = 0; i < 8; i++) raw[8*i+:8] = dbg_data[8*act_lane[i]+:8];
+      return raw & act_mask;
+    endfunction
+
+    function bit user_idle_match(bit [63:0] vec);
+      return act_user_idle_en && (((vec ^ act_idle_value) & act_idle_care) == '0);
+    endfunction
+
+    function void take_sample(bit [255:0] dbg_data);
+      bit [63:0] vec;
+      bit [7:0] sources;
+      bit first;
+      int id;
+      int from_id;
+      int dir_index;
+      bit runaway;
+
+      vec = probe_vector(dbg_data);
+      sources = '0;
+      samples++;
+
+      // dictionary
+      id = dict.lookup(vec);
+      if (id < 0) begin
+        id = dict.insert(vec);
+        if (id >= 0) begin
+          sources[SrcNewState] = 1'b1;
+          dict_sample_inserts++;
+          new_state_raised++;
+        end else begin
+          id = OverflowId;
+          note_dict_fail();
+        end
+      end
+      if (state_count[id] == CountMax - 1) begin
+        sources[SrcStateSat] = 1'b1;
+        count_saturated = 1'b1;
+      end
+      state_count[id] = sat_add48(state_count[id], 1);
+
+      // transition recorder
+      first = first_pending;
+      from_id = first ? id : prev_id;
+      if (first) begin
+        first_pending = 1'b0;
+        run_length = 1;
+      end else begin
+        pairs++;
+        exits[prev_id]++;
+        if (id != prev_id) begin
+          run_length = 1;
+          void'(count_transition(prev_id, id, sources));
+        end else begin
+          run_length++;
+          if (run_length == 2) begin
+            run_entry = count_transition(id, id, sources);
+          end else if (run_entry >= 0) begin
+            add_trans_count(run_entry, sources);
+          end else begin
+            trans_ovf = sat_add48(trans_ovf, 1);
+            ovf_exits[id]++;
+          end
+        end
+      end
+      prev_id   = id;
+
+      // transaction half
+      dir_index = 0;
+      runaway   = 1'b0;
+      txn_sample(id, user_idle_match(vec), sources, dir_index, runaway);
+
+      raise(sources);
+      if ((sources[5:0] & act_trig_en) != '0) fire_edges.push_back(edge_count + 64'(TriggerDelay));
+      if ((sources & act_evt_en) != '0) begin
+        bit [127:0] record;
+        record = '0;
+        record[127:124] = 4'd1;
+        record[123:116] = sources & act_evt_en;
+        record[115:105] = 11'(from_id);
+        record[104:94] = 11'(id);
+        if ((sources[7:5] & act_evt_en[7:5]) != '0) begin
+          record[93:82] = 12'(dir_index);
+          record[80] = runaway;
+        end
+        record[81]   = first;
+        record[63:0] = timestamp;
+        push_record(record);
+      end
+    endfunction
+
+    // Looks up and inserts a change or run-start key and counts the sample; returns the entry
+    function int count_transition(int from_id, int to_id, ref bit [7:0] sources);
+      bit [63:0] key;
+      int index;
+      key   = 64'({11'(from_id), 11'(to_id)});
+      index = trans.lookup(key);
+      if (index < 0) begin
+        index = trans.insert(key);
+        if (index < 0) begin
+          note_trans_fail();
+          trans_ovf = sat_add48(trans_ovf, 1);
+          ovf_exits[from_id]++;
+          return -1;
+        end
+        trans_sample_inserts++;
+        new_trans_raised++;
+        sources[SrcNewTrans] = 1'b1;
+      end else if (trans_forbidden[index]) begin
+        sources[SrcForbidden] = 1'b1;
+      end
+      add_trans_count(index, sources);
+      return index;
+    endfunction
+
+    function void add_trans_count(int index, ref bit [7:0] sources);
+      if (trans_count[index] == CountMax - 1) begin
+        sources[SrcTransSat] = 1'b1;
+        count_saturated = 1'b1;
+      end
+      trans_count[index] = sat_add48(trans_count[index], 1);
+    endfunction
+
+    function void note_dict_fail();
+      if (!dict_full) first_dict_fail_used = dict.used;
+      dict_full = 1'b1;
+      irq_status[IrqDictFull] = 1'b1;
+    endfunction
+
+    function void note_trans_fail();
+      if (!trans_full) first_trans_fail_used = trans.used;
+      trans_full = 1'b1;
+      irq_status[IrqTransFull] = 1'b1;
+    endfunction
+
+    function void raise(bit [7:0] sources);
+      irq_status[7:0] |= sources;
+    endfunction
+
+    function void push_record(bit [127:0] record);
+      records_made++;
+      if (evt_level_known && evt_level >= EventDepth) begin
+        evt_drops = sat_inc32(evt_drops);
+        irq_status[IrqEvtDrop] = 1'b1;
+        return;
+      end
+      exp_events.push_back(record);
+      if (trace_ctrl[0]) evt_level_known = 1'b0;
+      else evt_level++;
+    endfunction
+
+    // Ends the sample sequence of one arm (DISARM or halt while ARMED)
+    function void end_arm();
+      first_pending = 1'b1;
+      txn_end_arm();
+    endfunction
+
+    // TRANSACTION HALF
+
+    function void txn_sample(int id, bit user_idle, ref bit [7:0] sources, output int dir_index,
+                             output bit runaway);
+      txn.sample(id, user_idle);
+      dir_index = txn.new_index;
+      runaway   = txn.new_runaway;
+      if (txn.new_txn) sources[SrcNewTxn] = 1'b1;
+      if (txn.drop_seen) irq_status[IrqTxnDrop] = 1'b1;
+      if (txn.dir_full) irq_status[IrqDirFull] = 1'b1;
+      txn_sat  = txn.txn_sat;
+      dir_full = txn.dir_full;
+      while (txn.matcher_records.size() > 0) begin
+        bit [127:0] record;
+        record = txn.matcher_records.pop_front();
+        irq_status[7:0] |= record[123:116];
+        record[123:116] &= act_evt_en;
+        if (record[123:116] != '0) push_matcher_record(record);
+      end
+    endfunction
+
+    function void txn_end_arm();
+      txn.end_arm();
+    endfunction
+
+    function void txn_clear();
+      txn.clear();
+    endfunction
+
+    function void txn_arm();
+      txn.arm(act_learn_en, act_threshold, act_max_depth);
+    endfunction
+
+    function void push_matcher_record(bit [127:0] record);
+      records_made++;
+      if (evt_level_known && evt_level >= EventDepth) begin
+        evt_drops = sat_inc32(evt_drops);
+        irq_status[IrqEvtDrop] = 1'b1;
+        return;
+      end
+      record[63:0] = timestamp;
+      exp_matcher_events.push_back(record);
+      if (trace_ctrl[0]) evt_level_known = 1'b0;
+      else evt_level++;
+    endfunction
+
+    // APB WRITES
+
+    function bit listed(bit [11:0] addr);
+      bit [11:0] a;
+      a = {addr[11:2], 2'b00};
+      return (a <= RegError) || (a >= RegLaneSelLo && a <= RegEvtEnable) ||
+          (a >= RegTblCtrl && a <= RegTblStatus) || (a >= RegTblData0 && a <= RegPreCountHi) ||
+          (a >= RegEvtData0 && a <= RegEvtStatus) || (a >= RegSamplesLo && a <= RegEvtDrops) ||
+          (a >= RegTxnUsed && a <= RegPoolFree) || (a >= RegIdleId0 && a <= RegIdleId7) ||
+          (a >= RegTraceCtrl && a <= RegSweepStatus);
+    endfunction
+
+    function bit writable(bit [11:0] addr);
+      bit [11:0] a;
+      a = {addr[11:2], 2'b00};
+      case (a)
+        RegCmd, RegIrqStatus, RegIrqEnable, RegError, RegTblCtrl, RegTblIndex, RegPreFlags,
+        RegPreCountLo, RegPreCountHi, RegTraceCtrl, RegTraceBaseLo, RegTraceBaseHi,
+        RegTraceSize, RegTraceRdptr, RegTraceWmark, RegSweepCtrl:
+        return 1'b1;
+        default:
+        return (a >= RegLaneSelLo && a <= RegEvtEnable) || (a >= RegPreFromLo && a <= RegPreToHi);
+      endcase
+    endfunction
+
+    // Expected pslverr_o of a read
+    function bit exp_read_slverr(bit [11:0] addr);
+      return !listed(addr);
+    endfunction
+
+    // Expected pslverr_o of a write, judged before apb_write applies it
+    function bit exp_write_slverr(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      bit [11:0] a;
+      bit [31:0] merged;
+      a = {addr[11:2], 2'b00};
+      if (!listed(a) || !writable(a)) return 1'b1;
+      merged = merge(register_value(a), data, strb);
+      case (a)
+        RegIdleCfg: return merged[9:0] < 2;
+        RegCompCfg: return merged[3:0] < 2 || merged[3:0] > 8;
+        RegTraceSize: return trace_ctrl[0] || merged[3:0] != 0 || merged < 256;
+        RegTraceBaseLo, RegTraceBaseHi: return trace_ctrl[0];
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    function bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] result;
+      result = old;
+      for (int i = 0; i < 4; i++) if (strb[i]) result[8*i+:8] = data[8*i+:8];
+      return result;
+    endfunction
+
+    function void apb_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      bit [11:0] a;
+      bit [31:0] merged;
+      bit [31:0] set_bits;
+      a = {addr[11:2], 2'b00};
+      last_write_slverr = exp_write_slverr(a, data, strb);
+      if (last_write_slverr) return;
+      merged   = merge(register_value(a), data, strb);
+      set_bits = merge('0, data, strb);
+      case (a)
+        RegCmd: command(set_bits);
+        RegIrqStatus: irq_status &= ~set_bits;
+        RegIrqEnable: irq_enable = merged & 32'h001F_FFFF;
+        RegError: error_bits &= ~set_bits;
+        RegLaneSelLo: lane_sel_lo = merged & 32'h1F1F1F1F;
+        RegLaneSelHi: lane_sel_hi = merged & 32'h1F1F1F1F;
+        RegVecMaskLo: vec_mask[31:0] = merged;
+        RegVecMaskHi: vec_mask[63:32] = merged;
+        RegIdleValueLo: idle_value[31:0] = merged;
+        RegIdleValueHi: idle_value[63:32] = merged;
+        RegIdleCareLo: idle_care[31:0] = merged;
+        RegIdleCareHi: idle_care[63:32] = merged;
+        RegIdleCfg: idle_cfg = merged & 32'h0003_03FF;
+        RegCompCfg: comp_cfg = merged & 32'hF;
+        RegTrigEnable: trig_enable = merged & 32'h3F;
+        RegEvtEnable: evt_enable = merged & 32'hFF;
+        RegTblCtrl: tbl_ctrl = merged & 32'h3;
+        RegTblIndex: tbl_index = merged & 32'h1FFF;
+        RegPreFromLo: pre_from[31:0] = merged;
+        RegPreFromHi: pre_from[63:32] = merged;
+        RegPreToLo: pre_to[31:0] = merged;
+        RegPreToHi: pre_to[63:32] = merged;
+        RegPreFlags: pre_flags = merged & 32'h3;
+        RegPreCountLo: pre_count[31:0] = merged;
+        RegPreCountHi: pre_count[47:32] = merged[15:0];
+        RegTraceCtrl: trace_ctrl = merged & 32'h1;
+        RegTraceBaseLo: trace_base[31:0] = merged & 32'hFFFF_FFF0;
+        RegTraceBaseHi: trace_base[47:32] = merged[15:0];
+        RegTraceSize: trace_size = merged;
+        RegTraceRdptr: trace_rdptr = merged;
+        RegTraceWmark: trace_wmark = merged;
+        RegSweepCtrl: sweep_ctrl = merged & 32'h3;
+        default: ;
+      endcase
+    endfunction
+
+    // COMMANDS
+
+    function void command(bit [31:0] bits);
+      int cmd;
+      bit allowed;
+      if (bits == '0) return;
+      if (popcount32(bits) != 1) begin
+        refuse();
+        return;
+      end
+      cmd = -1;
+      for (int i = 0; i < 32; i++) if (bits[i]) cmd = i;
+      case (cmd)
+        CmdArm: allowed = (state_before == StDisarmed || state_before == StHalted) && !tbl_busy;
+        CmdDisarm: allowed = (state_before == StArmed || state_before == StHalted);
+        CmdClear, CmdPreload:
+        allowed = (state_before == StDisarmed || state_before == StHalted) && !tbl_busy &&
+            !sweep_busy;
+        CmdTblRead: allowed = !tbl_busy;
+        CmdEvtPop: allowed = !trace_ctrl[0] && !(evt_level_known && evt_level == 0);
+        CmdSweepStart: allowed = state_before != StDraining && !sweep_busy && trace_ctrl[0];
+        CmdSweepCancel: allowed = sweep_busy;
+        CmdTraceErrClr: allowed = trace_error;
+        default: allowed = 1'b0;
+      endcase
+      if (!allowed) begin
+        if (cmd == CmdEvtPop && !trace_ctrl[0]) begin
+          error_bits[1]  = 1'b1;
+          evt_data_valid = 1'b0;
+        end
+        refuse();
+        return;
+      end
+      case (cmd)
+        CmdArm: begin
+          copy_shadow();
+          run_state = StArmed;
+          first_pending = 1'b1;
+          txn_arm();
+        end
+        CmdDisarm: begin
+          if (state_before == StArmed) begin
+            // halt_i at the same edge already ended the arm; the DISARM wins the target
+            if (run_state != StDraining) end_arm();
+            run_state = StDraining;
+            drain_target = StDisarmed;
+          end else begin
+            run_state = StDisarmed;
+          end
+        end
+        CmdClear: begin
+          clear_tables();
+          txn_clear();
+          first_trans_fail_used = -1;
+          first_dict_fail_used  = -1;
+        end
+        CmdPreload: preload();
+        CmdTblRead: begin
+          bit ok;
+          case (tbl_ctrl[1:0])
+            2'd0: ok = (tbl_index < DictEntries) || (tbl_index == OverflowId);
+            2'd1: ok = tbl_index < TransEntries;
+            2'd2: ok = tbl_index < DirEntries;
+            default: ok = tbl_index < PoolChunks;
+          endcase
+          finish_table_request(ok ? 0 : 1);
+        end
+        CmdEvtPop: begin
+          if (evt_level_known) evt_level--;
+          evt_data_valid = 1'b1;
+        end
+        CmdTraceErrClr: trace_error = 1'b0;
+        default: ;
+      endcase
+    endfunction
+
+    function void refuse();
+      error_bits[0] = 1'b1;
+      irq_status[IrqCmdErr] = 1'b1;
+    endfunction
+
+    function void finish_table_request(int code);
+      tbl_status = '0;
+      tbl_status[1] = 1'b1;
+      tbl_status[2] = code != 0;
+      tbl_status[5:4] = 2'(code);
+      irq_status[IrqTblDone] = 1'b1;
+    endfunction
+
+    // Preload stops at the first vector that cannot be inserted
+    function void preload();
+      int from_id;
+      int to_id;
+      int index;
+      from_id = preload_vector(pre_from);
+      if (from_id < 0) begin
+        finish_table_request(2);
+        return;
+      end
+      to_id = preload_vector(pre_to);
+      if (to_id < 0) begin
+        finish_table_request(2);
+        return;
+      end
+      index = trans.lookup(64'({11'(from_id), 11'(to_id)}));
+      if (index < 0) begin
+        index = trans.insert(64'({11'(from_id), 11'(to_id)}));
+        if (index < 0) begin
+          note_trans_fail();
+          finish_table_request(3);
+          return;
+        end
+        trans_preload_inserts++;
+      end
+      trans_forbidden[index] = pre_flags[0];
+      trans_required[index] = pre_flags[1];
+      trans_count[index] = pre_count;
+      if (pre_count != '0) count_preloaded = 1'b1;
+      finish_table_request(0);
+    endfunction
+
+    function int preload_vector(bit [63:0] vec);
+      int id;
+      id = dict.lookup(vec);
+      if (id >= 0) return id;
+      id = dict.insert(vec);
+      if (id < 0) begin
+        note_dict_fail();
+        return -1;
+      end
+      dict_preload_inserts++;
+      return id;
+    endfunction
+
+    // TABLE VIEWS
+
+    function int state_index(bit [63:0] vec);
+      return dict.lookup(vec);
+    endfunction
+
+    function bit get_state(int index, output bit [63:0] vec, output bit [47:0] count);
+      vec   = '0;
+      count = '0;
+      if (index == OverflowId) begin
+        count = state_count[OverflowId];
+        return 1'b1;
+      end
+      if (index < 0 || index >= DictEntries || !dict.valid[index]) return 1'b0;
+      vec   = dict.keys[index];
+      count = state_count[index];
+      return 1'b1;
+    endfunction
+
+    function bit get_trans(int index, output bit [10:0] from_id, output bit [10:0] to_id,
+                           output bit forbidden, output bit required, output bit [47:0] count);
+      from_id = '0;
+      to_id = '0;
+      forbidden = 1'b0;
+      required = 1'b0;
+      count = '0;
+      if (index < 0 || index >= TransEntries || !trans.valid[index]) return 1'b0;
+      {from_id, to_id} = trans.keys[index][21:0];
+      forbidden = trans_forbidden[index];
+      required = trans_required[index];
+      count = trans_count[index];
+      return 1'b1;
+    endfunction
+
+    function int trans_index(bit [10:0] from_id, bit [10:0] to_id);
+      return trans.lookup(64'({from_id, to_id}));
+    endfunction
+
+    // Directory entry at index, null when the entry is not valid
+    function bit get_dir(int index, output gz_txn_entry entry);
+      entry = null;
+      if (!txn.entries.exists(index)) return 1'b0;
+      entry = txn.entries[index];
+      return 1'b1;
+    endfunction
+
+    // Chunk at index: four tokens and the next chunk; returns 0 for a chunk not allocated
+    function bit get_chunk(int index, output bit [15:0] tokens[4], output int next,
+                           output int owner);
+      gz_txn_entry entry;
+      int first;
+      foreach (tokens[i]) tokens[i] = '0;
+      next  = 0;
+      owner = -1;
+      if (!txn.chunk_owner.exists(index)) return 1'b0;
+      owner = txn.chunk_owner[index];
+      entry = txn.entries[owner];
+      first = (index - entry.head) * 4;
+      for (int i = 0; i < 4; i++)
+      if (first + i < entry.tokens.size()) tokens[i] = entry.tokens[first+i];
+      next = (index == entry.head + entry.chunks - 1) ? index : index + 1;
+      return 1'b1;
+    endfunction
+
+    // Every insert and clear of the dictionary and transition table, for dv/model/dleft_check.py
+    function void write_insert_log(string path);
+      int fd;
+      fd = $fopen(path, "w");
+      if (fd == 0) begin
+        $error("cannot write %s", path);
+        return;
+      end
+      foreach (dict.insert_log[i]) $fdisplay(fd, "%s", dict.insert_log[i]);
+      foreach (trans.insert_log[i]) $fdisplay(fd, "%s", trans.insert_log[i]);
+      foreach (txn.dir.insert_log[i]) $fdisplay(fd, "%s", txn.dir.insert_log[i]);
+      $fclose(fd);
+    endfunction
+
+    // Every stored transaction with its symbols, for dv/model/txn_check.py
+    function void write_txn_log(string path);
+      int fd;
+      fd = $fopen(path, "w");
+      if (fd == 0) begin
+        $error("cannot write %s", path);
+        return;
+      end
+      foreach (txn.entries[index]) begin
+        gz_txn_entry entry;
+        string tokens;
+        entry  = txn.entries[index];
+        tokens = "";
+        foreach (entry.tokens[i]) tokens = {tokens, $sformatf(" %04h", entry.tokens[i])};
+        $fdisplay(fd, "entry %0d depth %0d signature %011h symbols %s tokens%s", index,
+                  entry.max_depth, entry.signature, entry.content, tokens);
+      end
+      $fclose(fd);
+    endfunction
+
+    // SWEEP RECORDS
+
+    // Expected sweep of the state (0), transition (1) or directory (2) table, exact after
+    // DISARMED
+    function void exp_sweep(int table_id, ref bit [127:0] records[$]);
+      bit [127:0] record;
+      bit [63:0] vec;
+      bit [47:0] count;
+      bit [10:0] from_id;
+      bit [10:0] to_id;
+      bit forbidden;
+      bit required;
+      records.delete();
+      if (table_id == 0) begin
+        for (int i = 0; i < 2048; i++) begin
+          if (!get_state(i, vec, count)) continue;
+          record = '0;
+          record[127:124] = 4'd2;
+          record[123:113] = 11'(i);
+          record[112:65] = count;
+          record[63:0] = vec;
+          records.push_back(record);
+        end
+      end else if (table_id == 1) begin
+        for (int i = 0; i < TransEntries; i++) begin
+          if (!get_trans(i, from_id, to_id, forbidden, required, count)) continue;
+          record = '0;
+          record[127:124] = 4'd3;
+          record[123:111] = 13'(i);
+          record[110:100] = from_id;
+          record[99:89] = to_id;
+          record[88] = forbidden;
+          record[87] = required;
+          record[47:0] = count;
+          records.push_back(record);
+        end
+      end else if (table_id == 2) begin
+        for (int i = 0; i < DirEntries; i++) begin
+          gz_txn_entry entry;
+          bit [15:0] tokens[4];
+          int next;
+          int owner;
+          if (!get_dir(i, entry)) continue;
+          record = '0;
+          record[127:124] = 4'd4;
+          record[123:112] = 12'(i);
+          record[111:68] = entry.signature;
+          record[67:57] = 11'(entry.head);
+          record[56:49] = 8'(entry.tokens.size() - 1);
+          record[48] = entry.runaway;
+          record[47:0] = entry.count;
+          records.push_back(record);
+          for (int c = entry.head; c < entry.head + entry.chunks; c++) begin
+            void'(get_chunk(c, tokens, next, owner));
+            record = '0;
+            record[127:124] = 4'd5;
+            record[123:112] = 12'(i);
+            record[111:101] = 11'(c);
+            record[100:90] = 11'(next);
+            record[63:0] = {tokens[3], tokens[2], tokens[1], tokens[0]};
+            records.push_back(record);
+          end
+        end
+      end
+    endfunction
+
+    // REGISTER VIEW
+
+    function bit [31:0] status_word();
+      bit [31:0] value;
+      value = '0;
+      value[1:0] = 2'(run_state);
+      value[2] = dict_full;
+      value[3] = trans_full;
+      value[4] = dir_full;
+      value[5] = tbl_busy;
+      value[6] = sweep_busy;
+      value[9] = txn_sat;
+      if (evt_level_known) value[22:16] = 7'(evt_level);
+      return value;
+    endfunction
+
+    function bit is_hi_word(bit [11:0] a);
+      case (a)
+        RegLaneSelHi, RegVecMaskHi, RegIdleValueHi, RegIdleCareHi, RegPreFromHi, RegPreToHi,
+        RegPreCountHi, RegSamplesHi, RegUnarmedHi, RegTimestampHi, RegStateOvfHi, RegTransOvfHi,
+        RegTraceBaseHi:
+        return 1'b1;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    // At the edge that completes an APB read (after edge_inputs for that edge). A _LO read
+    // latches its _HI word, which _HI reads then return; TIMESTAMP is the value of the access
+    // cycle, one less than after the edge.
+    function void apb_read(bit [11:0] addr);
+      bit [11:0] a;
+      a = {addr[11:2], 2'b00};
+      if (!reads_tracked) begin
+        reads_tracked = 1'b1;
+        holding = '0;
+      end
+      if (a == RegTimestampLo) begin
+        timestamp_read = timestamp - 1;
+        holding = timestamp_read[63:32];
+      end else if (is_hi_word(a + 4)) begin
+        holding = register_value(a + 4);
+      end
+    endfunction
+
+    function bit [31:0] exp_reg(bit [11:0] addr);
+      bit [11:0] a;
+      a = {addr[11:2], 2'b00};
+      if (reads_tracked && is_hi_word(a)) return holding;
+      return register_value(a);
+    endfunction
+
+    function bit [31:0] register_value(bit [11:0] addr);
+      bit [11:0] a;
+      a = {addr[11:2], 2'b00};
+      if (a >= RegTxnNew && a <= RegTxnLate) return txn.counters[(int'(a)-int'(RegTxnNew))/4];
+      if (a >= RegIdleId0 && a <= RegIdleId7) return idle_id_word((int'(a) - int'(RegIdleId0)) / 4);
+      case (a)
+        RegId: return 32'h475A4C41;
+        RegVersion: return 32'h00010000;
+        RegStatus: return status_word();
+        RegIrqStatus: return irq_status;
+        RegIrqEnable: return irq_enable;
+        RegError: return error_bits;
+        RegLaneSelLo: return lane_sel_lo;
+        RegLaneSelHi: return lane_sel_hi;
+        RegVecMaskLo: return vec_mask[31:0];
+        RegVecMaskHi: return vec_mask[63:32];
+        RegIdleValueLo: return idle_value[31:0];
+        RegIdleValueHi: return idle_value[63:32];
+        RegIdleCareLo: return idle_care[31:0];
+        RegIdleCareHi: return idle_care[63:32];
+        RegIdleCfg: return idle_cfg;
+        RegCompCfg: return comp_cfg;
+        RegTrigEnable: return trig_enable;
+        RegEvtEnable: return evt_enable;
+        RegTblCtrl: return tbl_ctrl;
+        RegTblIndex: return tbl_index;
+        RegTblStatus: return tbl_status;
+        RegPreFromLo: return pre_from[31:0];
+        RegPreFromHi: return pre_from[63:32];
+        RegPreToLo: return pre_to[31:0];
+        RegPreToHi: return pre_to[63:32];
+        RegPreFlags: return pre_flags;
+        RegPreCountLo: return pre_count[31:0];
+        RegPreCountHi: return 32'(pre_count[47:32]);
+        RegEvtStatus: return {17'b0, evt_level_known ? 7'(evt_level) : 7'b0, 7'b0, evt_data_valid};
+        RegSamplesLo: return samples[31:0];
+        RegSamplesHi: return samples[63:32];
+        RegUnarmedLo: return unarmed[31:0];
+        RegUnarmedHi: return unarmed[63:32];
+        RegTimestampLo: return timestamp_read[31:0];
+        RegTimestampHi: return timestamp_read[63:32];
+        RegStatesUsed: return dict.used;
+        RegTransUsed: return trans.used;
+        RegStateOvfLo: return state_count[OverflowId][31:0];
+        RegStateOvfHi: return 32'(state_count[OverflowId][47:32]);
+        RegTransOvfLo: return trans_ovf[31:0];
+        RegTransOvfHi: return 32'(trans_ovf[47:32]);
+        RegTrigMerged: return trig_merged;
+        RegEvtDrops: return evt_drops;
+        RegTxnUsed: return txn_used();
+        RegPoolFree: return pool_free();
+        RegTraceCtrl: return trace_ctrl;
+        RegTraceBaseLo: return trace_base[31:0];
+        RegTraceBaseHi: return 32'(trace_base[47:32]);
+        RegTraceSize: return trace_size;
+        RegTraceRdptr: return trace_rdptr;
+        RegTraceWmark: return trace_wmark;
+        RegSweepCtrl: return sweep_ctrl;
+        default: return '0;
+      endcase
+    endfunction
+
+    // Bits of exp_reg that the model knows. Counters, status and table status are exact once
+    // the block is DISARMED or HALTED and no table request is running; the event FIFO level
+    // only while the trace writer has never been enabled since CLEAR.
+    function bit [31:0] exp_reg_mask(bit [11:0] addr);
+      bit [11:0] a;
+      a = {addr[11:2], 2'b00};
+      if (a >= RegTxnNew && a <= RegTxnLate) return txn_known_mask((int'(a) - int'(RegTxnNew)) / 4);
+      if (a >= RegIdleId0 && a <= RegIdleId7) return '1;
+      case (a)
+        RegId, RegVersion, RegIrqEnable, RegLaneSelLo, RegLaneSelHi, RegVecMaskLo,
+        RegVecMaskHi, RegIdleValueLo, RegIdleValueHi, RegIdleCareLo, RegIdleCareHi, RegIdleCfg,
+        RegCompCfg, RegTrigEnable, RegEvtEnable, RegTblCtrl, RegTblIndex, RegPreFromLo,
+        RegPreFromHi, RegPreToLo, RegPreToHi, RegPreFlags, RegPreCountLo, RegPreCountHi,
+        RegSamplesLo, RegSamplesHi, RegUnarmedLo, RegUnarmedHi, RegStatesUsed, RegTransUsed,
+        RegStateOvfLo, RegStateOvfHi, RegTransOvfLo, RegTransOvfHi, RegTrigMerged,
+        RegTraceCtrl, RegTraceBaseLo, RegTraceBaseHi, RegTraceSize, RegTraceWmark,
+        RegSweepCtrl:
+        return '1;
+        RegCmd: return '1;
+        RegEvtDrops: return evt_level_known ? '1 : '0;
+        RegStatus:
+        return (evt_level_known ? 32'h007F_0000 : '0) | 32'h0000_000F |
+            (txn_half_modelled() ? 32'h0000_0210 : '0);
+        RegEvtStatus: return evt_level_known ? 32'h0000_7F01 : 32'h0000_0001;
+        RegTimestampLo, RegTimestampHi: return reads_tracked ? '1 : '0;
+        RegTblStatus: return 32'h37;
+        RegError: return evt_level_known ? 32'h3 : 32'h1;
+        RegIrqStatus: return 32'h0001_7B1F | (txn_half_modelled() ? 32'h0000_04E0 : '0);
+        RegTxnUsed, RegPoolFree: return txn_half_modelled() ? '1 : '0;
+        default: return '0;
+      endcase
+    endfunction
+
+    // TRANSACTION HALF VIEWS
+
+    function bit txn_half_modelled();
+      return !timing_drops_allowed;
+    endfunction
+
+    // Job queue and ring drops depend on how far the matcher engine has come, which the model
+    // does not follow. It expects none unless the test allows them, and then compares neither
+    // these counters nor the transaction results that a drop would change.
+    function void allow_timing_drops();
+      timing_drops_allowed = 1'b1;
+    endfunction
+
+    function bit [31:0] txn_known_mask(int counter);
+      if (!timing_drops_allowed) return '1;
+      case (counter)
+        TxnEmpty, TxnAbandon, TxnRunaway: return '1;
+        default: return '0;
+      endcase
+    endfunction
+
+    function bit [31:0] idle_id_word(int slot);
+      if (slot >= txn.learned.size()) return '0;
+      return {1'b1, 20'b0, 11'(txn.learned[slot])};
+    endfunction
+
+    function int txn_used();
+      return txn.dir.used;
+    endfunction
+
+    function int pool_free();
+      return PoolChunks - txn.chunks_used;
+    endfunction
+  endclass
+
+  // SCOREBOARD
+
+  class gz_scoreboard extends gz_model_defs;
+    int errors;
+    int events_checked;
+    int entries_checked;
+    int regs_checked;
+    int invariant_runs;
+    int max_printed = 50;
+    gz_model model;
+
+    function new(gz_model reference_model);
+      model = reference_model;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      if (errors <= max_printed) $display("SCOREBOARD ERROR %0d: %s", errors, text);
+      if (errors == max_printed) $display("SCOREBOARD: further errors counted, not printed");
+    endfunction
+
+    function string record_text(bit [127:0] r);
+      return $sformatf(
+          "type %0d src 0x%02h from %0d to %0d dir %0d first %0d runaway %0d ts %0d",
+          r[127:124],
+          r[123:116],
+          r[115:105],
+          r[104:94],
+          r[93:82],
+          r[81],
+          r[80],
+          r[63:0]
+      );
+    endfunction
+
+    function void fail_record(string what, bit [127:0] expected, bit [127:0] seen);
+      string expected_text;
+      string seen_text;
+      expected_text = record_text(expected);
+      seen_text = record_text(seen);
+      fail($sformatf(
+           "event %0d: expected %s%s, seen %s", events_checked, what, expected_text, seen_text));
+    endfunction
+
+    function void check_event(bit [127:0] dut_record);
+      bit [127:0] expected;
+      bit matcher_record;
+      string seen_text;
+      events_checked++;
+      seen_text = record_text(dut_record);
+      matcher_record = (dut_record[121:116] == '0) && (dut_record[123:122] != '0);
+      if (matcher_record) begin
+        if (model.exp_matcher_events.size() == 0) begin
+          fail($sformatf("event %0d: unexpected matcher record %s", events_checked, seen_text));
+          return;
+        end
+        expected = model.exp_matcher_events.pop_front();
+        if (expected[127:64] != dut_record[127:64])
+          fail_record("matcher record ", expected, dut_record);
+        return;
+      end
+      if (model.exp_events.size() == 0) begin
+        fail($sformatf("event %0d: no record expected, seen %s", events_checked, seen_text));
+        return;
+      end
+      expected = model.exp_events.pop_front();
+      if (expected[123:121] != '0 && !model.txn_half_modelled()) begin
+        expected[93:82] = dut_record[93:82];
+        expected[80] = dut_record[80];
+      end
+      if (expected != dut_record) fail_record("", expected, dut_record);
+    endfunction
+
+    // Expected records the design has not delivered yet
+    function void check_events_drained();
+      if (model.exp_events.size() != 0) begin
+        string oldest;
+        oldest = record_text(model.exp_events[0]);
+        fail($sformatf(
+             "%0d expected event records never seen, oldest %s", model.exp_events.size(), oldest));
+      end
+      if (model.exp_matcher_events.size() != 0) begin
+        fail($sformatf("%0d expected matcher records never seen", model.exp_matcher_events.size()));
+      end
+    endfunction
+
+    function void compare_words(string what, int index, bit [31:0] expected[8], bit [31:0] seen[8]);
+      for (int i = 0; i < 8; i++) begin
+        if (expected[i] != seen[i]) begin
+          fail($sformatf(
+               "%s entry %0d: TBL_DATA%0d expected 0x%08h, seen 0x%08h",
+               what,
+               index,
+               i,
+               expected[i],
+               seen[i]
+               ));
+        end
+      end
+    endfunction
+
+    function void check_state_entry(int index, bit [31:0] tbl_data[8]);
+      bit [31:0] expected[8];
+      bit [63:0] vec;
+      bit [47:0] count;
+      bit valid;
+      entries_checked++;
+      valid = model.get_state(index, vec, count);
+      foreach (expected[i]) expected[i] = '0;
+      expected[0] = vec[31:0];
+      expected[1] = vec[63:32];
+      expected[2] = count[31:0];
+      expected[3] = 32'(count[47:32]);
+      expected[4] = 32'(valid);
+      compare_words("state", index, expected, tbl_data);
+    endfunction
+
+    function void check_trans_entry(int index, bit [31:0] tbl_data[8]);
+      bit [31:0] expected[8];
+      bit [10:0] from_id;
+      bit [10:0] to_id;
+      bit forbidden;
+      bit required;
+      bit [47:0] count;
+      bit valid;
+      entries_checked++;
+      valid = model.get_trans(index, from_id, to_id, forbidden, required, count);
+      foreach (expected[i]) expected[i] = '0;
+      expected[0] = {5'b0, to_id, 5'b0, from_id};
+      expected[1] = {valid, 29'b0, required, forbidden};
+      expected[2] = count[31:0];
+      expected[3] = 32'(count[47:32]);
+      compare_words("transition", index, expected, tbl_data);
+    endfunction
+
+    function void check_reg(bit [11:0] addr, bit [31:0] dut_value);
+      bit [31:0] mask;
+      bit [31:0] expected;
+      mask = model.exp_reg_mask(addr);
+      if (mask == '0) return;
+      regs_checked++;
+      expected = model.exp_reg(addr);
+      if (((expected ^ dut_value) & mask) != '0) begin
+        fail($sformatf(
+             "register 0x%03h: expected 0x%08h, seen 0x%08h (compared bits 0x%08h)",
+             addr,
+             expected,
+             dut_value,
+             mask
+             ));
+      end
+    endfunction
+
+    function void check_invariants();
+      longint unsigned count_sum;
+      longint unsigned leaving[2048];
+      bit [10:0] from_id;
+      bit [10:0] to_id;
+      bit forbidden;
+      bit required;
+      bit [47:0] count;
+      int used;
+      int indexed;
+      invariant_runs++;
+
+      count_sum = 0;
+      used = 0;
+      foreach (leaving[i]) leaving[i] = 0;
+      for (int i = 0; i < TransEntries; i++) begin
+        if (model.get_trans(i, from_id, to_id, forbidden, required, count)) begin
+          used++;
+          count_sum += 64'(count);
+          leaving[from_id] += 64'(count);
+          indexed = model.trans_index(from_id, to_id);
+          if (indexed != i) begin
+            fail($sformatf(
+                 "transition entry %0d: key {%0d, %0d} indexed at %0d", i, from_id, to_id, indexed
+                 ));
+          end
+        end
+      end
+      if (used != model.trans.used) begin
+        fail($sformatf("TRANS_USED: %0d valid entries, counter %0d", used, model.trans.used));
+      end
+      if (64'(used) != model.trans_sample_inserts + model.trans_preload_inserts) begin
+        fail($sformatf(
+             "transition entries: %0d valid, %0d sample and %0d preload inserts",
+             used,
+             model.trans_sample_inserts,
+             model.trans_preload_inserts
+             ));
+      end
+      if (64'(model.dict.used) != model.dict_sample_inserts + model.dict_preload_inserts) begin
+        fail($sformatf(
+             "dictionary entries: %0d valid, %0d sample and %0d preload inserts",
+             model.dict.used,
+             model.dict_sample_inserts,
+             model.dict_preload_inserts
+             ));
+      end
+      if (model.new_trans_raised != model.trans_sample_inserts) begin
+        fail($sformatf(
+             "new-transition sources: %0d raised, %0d sample inserts",
+             model.new_trans_raised,
+             model.trans_sample_inserts
+             ));
+      end
+      if (model.new_state_raised != model.dict_sample_inserts) begin
+        fail($sformatf(
+             "new-state sources: %0d raised, %0d sample inserts",
+             model.new_state_raised,
+             model.dict_sample_inserts
+             ));
+      end
+      check_txn_invariants();
+      if (model.count_saturated || model.count_preloaded) return;
+
+      if (count_sum + 64'(model.trans_ovf) != model.pairs) begin
+        fail($sformatf(
+             "transition counts %0d + TRANS_OVF %0d != samples minus arms %0d",
+             count_sum,
+             model.trans_ovf,
+             model.pairs
+             ));
+      end
+      for (int id = 0; id < 2048; id++) begin
+        if (leaving[id] + model.ovf_exits[id] != model.exits[id]) begin
+          fail($sformatf(
+               "state %0d: outgoing counts %0d + overflowed %0d != exits %0d",
+               id,
+               leaving[id],
+               model.ovf_exits[id],
+               model.exits[id]
+               ));
+        end
+      end
+    endfunction
+
+    // Every stored transaction has a count, and every close that matched added to one
+    function void check_txn_invariants();
+      longint unsigned count_sum;
+      longint unsigned closes;
+      int chunk_sum;
+      gz_txn_model txn;
+      txn = model.txn;
+      count_sum = 0;
+      chunk_sum = 0;
+      foreach (txn.entries[index]) begin
+        gz_txn_entry entry;
+        entry = txn.entries[index];
+        if (entry.count == '0) fail($sformatf("transaction %0d stored with count zero", index));
+        if (txn.index_of_content[entry.content] != index) begin
+          fail($sformatf("transaction %0d stored twice", index));
+        end
+        count_sum += 64'(entry.count);
+        chunk_sum += entry.chunks;
+      end
+      if (txn.entries.num() != txn.dir.used ||
+          64'(txn.entries.num()) != 64'(txn.counters[TxnNew]) + 64'(txn.counters[TxnLate])) begin
+        fail($sformatf(
+             "transactions: %0d stored, %0d directory entries, TXN_NEW %0d, TXN_LATE %0d",
+             txn.entries.num(),
+             txn.dir.used,
+             txn.counters[TxnNew],
+             txn.counters[TxnLate]
+             ));
+      end
+      closes = 64'(txn.counters[TxnNew]) + 64'(txn.counters[TxnLate]) + 64'(txn.counters[TxnKnown]);
+      if (!txn.txn_sat && count_sum != closes) begin
+        fail($sformatf(
+             "transaction counts %0d != TXN_NEW + TXN_LATE + TXN_KNOWN %0d", count_sum, closes));
+      end
+      if (chunk_sum != txn.chunks_used) begin
+        fail($sformatf("pool: %0d chunks held by entries, %0d used", chunk_sum, txn.chunks_used));
+      end
+    endfunction
+
+    // TBL_DATA0 to 7 after a directory read; the head chunk is compared while no late store
+    // has taken chunks
+    function void check_dir_entry(int index, bit [31:0] tbl_data[8]);
+      bit [31:0] expected[8];
+      bit [31:0] seen[8];
+      gz_txn_entry entry;
+      entries_checked++;
+      seen = tbl_data;
+      foreach (expected[i]) expected[i] = '0;
+      if (model.get_dir(index, entry)) begin
+        expected[0] = entry.signature[31:0];
+        expected[1] = 32'(entry.signature[43:32]);
+        expected[2] = {1'b1, entry.runaway, 6'b0, 8'(entry.tokens.size() - 1), 16'b0};
+        expected[2][10:0] = model.txn.heads_exact ? 11'(entry.head) : tbl_data[2][10:0];
+        expected[3] = entry.count[31:0];
+        expected[4] = 32'(entry.count[47:32]);
+      end
+      compare_words("directory", index, expected, seen);
+    endfunction
+
+    // TBL_DATA0 to 7 after a chunk read; chunks never allocated since CLEAR are not compared
+    function void check_chunk_entry(int index, bit [31:0] tbl_data[8]);
+      bit [31:0] expected[8];
+      bit [31:0] seen[8];
+      bit [15:0] tokens[4];
+      int next;
+      int owner;
+      if (!model.get_chunk(index, tokens, next, owner) || !model.txn.heads_exact) return;
+      entries_checked++;
+      seen = tbl_data;
+      foreach (expected[i]) expected[i] = '0;
+      expected[0] = {tokens[1], tokens[0]};
+      expected[1] = {tokens[3], tokens[2]};
+      expected[2] = 32'(next);
+      compare_words("chunk", index, expected, seen);
+    endfunction
+
+    // Tokens read along the chunk chain of directory entry index, in chain order
+    function void check_dir_tokens(int index, bit [15:0] tokens[$]);
+      gz_txn_entry entry;
+      entries_checked++;
+      if (!model.get_dir(index, entry)) begin
+        fail($sformatf("directory entry %0d: chain read but no entry expected", index));
+        return;
+      end
+      if (tokens.size() < entry.tokens.size()) begin
+        fail($sformatf(
+             "directory entry %0d: %0d tokens expected, %0d seen",
+             index,
+             entry.tokens.size(),
+             tokens.size()
+             ));
+        return;
+      end
+      foreach (entry.tokens[i]) begin
+        if (tokens[i] != entry.tokens[i]) begin
+          fail($sformatf(
+               "directory entry %0d: token %0d expected 0x%04h, seen 0x%04h",
+               index,
+               i,
+               entry.tokens[i],
+               tokens[i]
+               ));
+          return;
+        end
+      end
+    endfunction
+
+    function void report();
+      $display("SCOREBOARD: %0d events, %0d table entries, %0d registers, %0d invariant runs",
+               events_checked, entries_checked, regs_checked, invariant_runs);
+      $display("SCOREBOARD: %0d errors, %0d expected records pending", errors,
+               model.exp_events.size());
+    endfunction
+  endclass
+
+  /* verilator lint_on DECLFILENAME */
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
