@@ -63,6 +63,7 @@ lint-slang:
 
 # TESTS
 test:
+	$(PYTHON) dv/model/run_selftest.py
 	$(PYTHON) scripts/run_tests.py -j $(JOBS)
 
 # ELABORATION CHECK
