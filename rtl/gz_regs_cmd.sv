@@ -77,7 +77,8 @@ module gz_regs_cmd
   assign tbl_read_o = cmd[CmdTblRead] && tbl_read_ok;
   assign pop_empty_o = cmd[CmdEvtPop] && evt_empty_i;
 
-  assign refused_o = (cmd_write_i && !single) ||
+  // A write of zero is no command and is not refused.
+  assign refused_o = (cmd_write_i && !single && cmd_data_i != '0) ||
       cmd_err_i ||
       (cmd[CmdTblRead] && !tbl_read_ok) ||
       (cmd[CmdEvtPop] && !evt_pop_ok) ||

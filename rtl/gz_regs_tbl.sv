@@ -113,17 +113,18 @@ module gz_regs_tbl
       (chunk_rd_req_o && chunk_rd_ack_i);
 
   // ENTRY LAYOUT
+  // An invalid entry reads as zero in every word.
   always_comb begin
     entry_words = '0;
     unique case (rd_table_q)
-      TBL_STATE: begin
+      TBL_STATE: if (state_rd_data_i.valid) begin
         entry_words[0] = state_rd_data_i.vec[31:0];
         entry_words[1] = state_rd_data_i.vec[63:32];
         entry_words[2] = state_rd_data_i.count[31:0];
         entry_words[3][15:0] = state_rd_data_i.count[47:32];
         entry_words[4][0] = state_rd_data_i.valid;
       end
-      TBL_TRANS: begin
+      TBL_TRANS: if (trans_rd_data_i.valid) begin
         entry_words[0][IdW-1:0] = trans_rd_data_i.from_id;
         entry_words[0][16+:IdW] = trans_rd_data_i.to_id;
         entry_words[1][0] = trans_rd_data_i.forbidden;
@@ -132,7 +133,7 @@ module gz_regs_tbl
         entry_words[2] = trans_rd_data_i.count[31:0];
         entry_words[3][15:0] = trans_rd_data_i.count[47:32];
       end
-      TBL_DIR: begin
+      TBL_DIR: if (dir_rd_data_i.valid) begin
         entry_words[0] = dir_rd_data_i.signature[31:0];
         entry_words[1][SigW-33:0] = dir_rd_data_i.signature[SigW-1:32];
         entry_words[2][ChunkW-1:0] = dir_rd_data_i.head;
