@@ -1378,13 +1378,10 @@ package gz_model_pkg;
       int from_id;
       int to_id;
       int index;
+      // both vectors are tried, even when the first cannot be placed
       from_id = preload_vector(pre_from);
-      if (from_id < 0) begin
-        finish_table_request(2);
-        return;
-      end
       to_id = preload_vector(pre_to);
-      if (to_id < 0) begin
+      if (from_id < 0 || to_id < 0) begin
         finish_table_request(2);
         return;
       end
@@ -1600,9 +1597,7 @@ package gz_model_pkg;
 
     function bit is_hi_word(bit [11:0] a);
       case (a)
-        RegLaneSelHi, RegVecMaskHi, RegIdleValueHi, RegIdleCareHi, RegPreFromHi, RegPreToHi,
-        RegPreCountHi, RegSamplesHi, RegUnarmedHi, RegTimestampHi, RegStateOvfHi, RegTransOvfHi,
-        RegTraceBaseHi:
+        RegSamplesHi, RegUnarmedHi, RegTimestampHi, RegStateOvfHi, RegTransOvfHi:
         return 1'b1;
         default: return 1'b0;
       endcase
