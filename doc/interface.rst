@@ -139,10 +139,17 @@ A sample is taken (armed) at a rising edge of ``clk_i`` at which
 call that edge the sampling edge. Samples at other edges with
 ``dbg_valid_i`` high are counted in ``UNARMED`` and otherwise ignored.
 
-Commands are written to ``CMD``, one bit per write. A write with more than one
-bit set, or a command in a state that does not allow it, is refused: nothing
-happens, ``ERROR.cmd_refused`` and ``IRQ_STATUS.cmd_err`` are set. The APB
-transfer itself completes without ``pslverr_o``.
+Commands are written to ``CMD``, one bit per write. A write of zero does
+nothing. A write with more than one bit set or with a bit above 8, or a
+command in a state that does not allow it, is refused: nothing happens,
+``ERROR.cmd_refused`` and ``IRQ_STATUS.cmd_err`` are set. The APB transfer
+itself completes without ``pslverr_o``. ARM, DISARM, CLEAR and PRELOAD take
+effect at the edge that completes the write; the other commands take effect
+one cycle later, so their effect is visible to the next APB access.
+
+The shadow registers are LANE_SEL, VEC_MASK, IDLE_VALUE, IDLE_CARE, IDLE_CFG,
+COMP_CFG, TRIG_ENABLE and EVT_ENABLE. Every other register takes effect at
+once.
 
 .. list-table::
    :header-rows: 1
@@ -158,7 +165,7 @@ transfer itself completes without ``pslverr_o``.
    * - DISARM
      - ARMED, HALTED
      - ARMED goes to DRAINING at the edge that completes the write; HALTED
-       goes to DISARMED
+       goes to DISARMED at once, without ``IRQ_STATUS.disarmed``
    * - CLEAR
      - DISARMED, HALTED, no table request busy, no sweep busy
      - empties every table and the learned idle table, zeroes the counters at
@@ -172,7 +179,8 @@ transfer itself completes without ``pslverr_o``.
      - reads one table entry by index, see Table access
    * - EVT_POP
      - any state, trace writer disabled, event FIFO not empty
-     - moves the oldest event record to ``EVT_DATA0`` to ``EVT_DATA3``
+     - moves the oldest event record to ``EVT_DATA0`` to ``EVT_DATA3``; on an
+       empty FIFO it is refused and also sets ``ERROR.pop_empty``
    * - SWEEP_START
      - any state but DRAINING, no sweep busy, trace writer enabled
      - dumps the table in ``SWEEP_CTRL.table`` into the trace buffer
@@ -449,10 +457,345 @@ Compressor
 The compressor takes one run symbol (state ID, run length) at a time and
 emits tokens in transaction order, at most one per cycle.
 
+The idle detector and framing act at stage 6, the compressor decides each
+symbol at stage 7 and the close record is presented at stage 8. We use the
+following notes for the RTL and for the reference model.
+
+Idle detector
+^^^^^^^^^^^^^
+
+- ``IDLE_CFG.threshold``, ``IDLE_CFG.learn_en`` and ``COMP_CFG.max_depth``
+  are taken at ARM. A threshold below 2 acts as 2, and a maximum depth
+  outside 2 to 8 is clamped into that range.
+- Only a run that is not idle is learned: a run of a learned ID or of
+  samples that match the user idle pattern never takes a table entry.
+- Learned IDs fill ``IDLE_ID0`` first, in the order they are learned. A full
+  table stays as it is until CLEAR.
+- A run is counted for learning from its first sample, so the sample that
+  reaches C is the C-th sample of the run in this arm.
+
+Symbols
+^^^^^^^
+
+A symbol is one run of the open transaction, the state ID and the run length
+in samples. A symbol ends on the first sample of the next run, which may be
+the closing sample. A run longer than 16,384 samples, the longest that a run
+token holds, is split: each full 16,384 samples end a symbol, and the rest
+starts a new symbol with the same ID. Two symbols are equal when both the ID
+and the length are equal.
+
+Compression
+^^^^^^^^^^^
+
+``M`` is the active maximum depth. The compressor keeps a region, the symbols
+that can still take part in a block. A region starts empty when the
+transaction opens and restarts as described below. It has two modes.
+
+- Literal mode. When symbol ``s`` arrives, depths ``d = 2`` to ``M`` are tried
+  in increasing order. Depth ``d`` is found when the region, ``s`` included,
+  holds at least ``2d`` symbols and its last ``d`` symbols equal the ``d``
+  symbols before them. The first depth found wins. The last ``d`` symbols then
+  become one block token with one repeat, and the compressor enters block mode
+  with depth ``d``. When no depth is found, ``s`` is a literal.
+- Block mode. Each new symbol is compared with the symbol ``d`` places before
+  it in the transaction. An equal symbol is held as a partial symbol. When
+  ``d`` partial symbols are held, they are absorbed and the repeat count goes
+  up by one. At 2,047 repeats, the largest count a block token holds, the
+  block ends and the region restarts empty.
+- A symbol that differs ends the block. The partial symbols are released as
+  literals after the block token, and the differing symbol is a literal that
+  starts the new region alone (the released partial symbols are not in it).
+- A close, a cut or an abandon ends an open block in the same way, with the
+  partial symbols released as literals.
+
+Since 2d symbols must fit, the window is the last 16 symbols. A literal is
+written as a state token, followed by a run token when its length is above
+one. Tokens are in symbol order: the block token follows the literals of the
+first occurrence and comes before the partial symbols released after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbols (length 1 unless given)
+     - Tokens
+   * - A B C B C B C D
+     - A B C (2,2) D
+   * - A B A B A
+     - A B (2,1) A
+   * - A B A B A B A B
+     - A B (2,3)
+   * - X Y Z X Y Z X Y W X Y W X Y
+     - X Y Z (3,1) X Y W X Y (3,1)
+   * - A B repeated 2,052 times, then C
+     - A B (2,2047) A B (2,3) C
+   * - A of 16,385 samples
+     - A, run 16383, A
+
+The block token is written ``(depth, repeats)``. Bits 13:11 of a block token
+hold the depth minus one.
+
+Release and buffering
+^^^^^^^^^^^^^^^^^^^^^
+
+A symbol's tokens can be sent once they can no longer change. A literal is
+released when ``M - 1`` later symbols of its region have arrived, when a block
+is found (every literal before the repeated symbols), when a block ends (the
+block token and the partial symbols) and at the close, cut or abandon. The
+released tokens wait in a 32-entry queue and leave one per cycle.
+
+A symbol adds at most as many tokens as it has samples, and at most two. At
+most 15 tokens are unreleased at any time (a block token and seven partial
+symbols of two tokens). The queue sends a token in every cycle in which it
+holds a released one, so once it has run empty it can fall behind by no more
+than the unreleased tokens plus the two of the symbol then in progress. It
+therefore never holds more than 17 entries at one sample per cycle, and the
+last token of a transaction leaves at most 16 cycles after its close record.
+The worst case is a depth-8 block with seven partial symbols of two samples
+each and a two-sample symbol that differs at the close. Tokens of a transaction may also leave before its
+close record, and the tokens of the next transaction always come after all
+tokens of the previous one. The unit testbench checks both bounds on every
+transaction (``make test``).
+
+Token count and cut
+^^^^^^^^^^^^^^^^^^^
+
+The token count after a symbol is the number of tokens the transaction would
+hold if it closed right after that symbol, by the rules above. A block that is
+found or completes a repeat lowers the count, so only a literal can raise it.
+
+When a symbol would raise the count above 256, the transaction is cut before
+that symbol. The stored transaction is every symbol before it, with its token
+count and signature, as if it had closed there. The runaway flag is set, and
+``TXN_RUNAWAY`` counts it. The cut sample is the sample at which the offending
+symbol ended, and the close record follows at stage 8 after it. A symbol is
+never split, so a cut at 255 tokens before a two-token literal stores 255
+tokens. A cut while a block is open stores the block token and the partial
+symbols as literals. The closing sample's own symbol can also cause a cut.
+The offending symbol and every later sample up to the next idle sample are
+skipped. The runaway transaction is not closed again at that idle sample, and
+it is never abandoned.
+
+Signature
+^^^^^^^^^
+
+The signature is a hash of the stored symbols, so equal tokens always give an
+equal signature. With ``n`` = SigBits (44):
+
+- The symbol word is ``x = (length - 1) * 2048 + ID``, 25 bits.
+- ``K(i) = splitmix64(0x4000 + i)`` for ``i`` = 0 to 25, with the finalizer
+  of Hash.
+- ``F(x)`` is ``K(25)`` XOR every ``K(i)`` for which bit ``i`` of ``x`` is
+  set, cut to its low ``n`` bits.
+- ``h`` is zero when the transaction opens, and each stored symbol sets
+  ``h = (rotl_n(h, 5 mod n) + F(x)) mod 2^n``, where ``rotl_n`` rotates left
+  within ``n`` bits.
+
+The signature is ``h`` after the last stored symbol, with the bits above
+``n`` zero.
+
+Close records, tokens and abandon
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Close record (stage 8)
+     - Tokens
+     - Counter
+   * - close with symbols
+     - tokens 1 to 256, runaway 0, signature
+     - every token, first one marked
+     - none
+   * - cut
+     - tokens 1 to 256, runaway 1, signature of the stored symbols
+     - the stored tokens
+     - ``TXN_RUNAWAY``
+   * - close with no symbol
+     - none
+     - none
+     - ``TXN_EMPTY``
+   * - flush with a transaction open
+     - none
+     - the tokens of its symbols so far, then the abandon pulse
+     - ``TXN_ABANDON``
+
+The abandon pulse comes in token order, after the last token of the abandoned
+transaction and in a cycle with no token. Its tokens are void. The run still
+open at the flush is not a symbol. The next token marked first starts the
+next transaction. ``idle_o`` is low while a transaction is open or any symbol,
+close record or token is held, so the drain waits for the abandon pulse.
+CLEAR empties the learned table and zeroes the three counters, which
+saturate at 2^32-1.
+
 Matcher
 ~~~~~~~
 
-The matcher holds the token ring, the directory and the token pool.
+The matcher holds the token ring, the directory and the token pool. It places
+every token in the ring as it arrives, decides on each close record in fixed
+stages, and hands stores and compares to one engine that executes them in
+decision order. We use the following notes for the RTL and for the reference
+model.
+
+Token ring
+^^^^^^^^^^
+
+- Every token takes the next value of a position counter that CLEAR zeroes.
+  A transaction occupies as many positions as its token count, from the
+  position of its first token. The tokens of an abandoned transaction keep
+  their positions, so the next transaction starts after them.
+- The ring holds 4,096 tokens in 512 words of eight. A position is needed
+  from the decision of its transaction until the engine has finished the
+  job, and the positions of a dropped transaction are never needed.
+- A token is kept only when every position of its ring word that the token
+  would overwrite is no longer needed. A token that is not kept marks its
+  transaction as lost.
+
+Decision
+^^^^^^^^
+
+The close record is read at stage 8, the directory rows in the same cycle,
+and the decision is made at stage 10. A lookup hits when a valid entry with
+the same signature and runaway flag is in one of the four candidate sets, in
+the stash or among the reservations. The checks are made in this order, and
+the first that fails drops the transaction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Made for
+     - Fails when
+     - Counter
+   * - job queue
+     - every close
+     - 16 jobs are waiting
+     - ``DROP_JOBQ``
+   * - ring
+     - every close
+     - the transaction is lost, or the end of its last ring word is more
+       than 4,096 positions after the oldest needed position
+     - ``DROP_RING``
+   * - directory
+     - a miss
+     - the four candidate sets and the stash are full
+     - ``DROP_DIR``
+   * - pool
+     - a miss
+     - fewer free chunks than ``ceil(tokens / 4)``
+     - ``DROP_POOL``
+
+A hit that passes becomes a COMPARE job and a miss that passes becomes a
+STORE job. A STORE takes its directory place by the Placement rules, its
+chunks from the pool and its job slot at the decision. The ring and job-queue
+checks depend on how far the engine has come, so the reference model takes
+the reason of such a drop from the counters. A drop changes nothing but its
+counter and ``IRQ_STATUS.txn_drop``, and its ring positions are released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Event
+   * - 8
+     - close record, directory rows read
+   * - 11
+     - decision registered, ``TXN_USED`` and ``POOL_FREE`` updated
+   * - 12
+     - ``TXN_NEW`` and the drop counters updated
+   * - 14
+     - new-transaction source for a STORE, with its directory index and
+       runaway flag
+
+Close records must come at least two cycles apart, which every transaction
+gives because it needs an active and an idle sample.
+
+Reservations
+^^^^^^^^^^^^
+
+Every decision sees every earlier decision. A STORE enters a reservation at
+its decision and leaves it two cycles after its directory row is written, once
+no lookup that read the old row is still deciding. A lookup matches the
+reservations as it matches the directory, and placement counts reserved ways
+as full. Two closes of one new transaction a few cycles apart therefore give
+one STORE and then COMPAREs, and two new transactions in one set take
+different ways.
+
+Engine
+^^^^^^
+
+The engine takes one job at a time from the 16-entry queue and walks it in
+steps of four tokens, starting one step per cycle. A step waits until its
+tokens have arrived.
+
+- STORE copies the tokens into the chunks, then sets the count to 1. The
+  entry reads as valid from then on.
+- COMPARE reads the chunks of the hit entry and compares four tokens a step.
+  A different length is a failed compare. When all tokens are equal the count
+  goes up by one and ``TXN_KNOWN`` counts it.
+- Count updates follow in job order. An update takes two cycles, or one when
+  it is for the same entry as the update before.
+
+A transaction of up to four tokens takes one step, so the engine keeps up with
+the fastest close records (one every two cycles, two tokens each) and retires
+one every 2.0 cycles. ``make test`` measures this in ``match_b2b_s1``.
+
+The chunks of a transaction are consecutive, in the order they were taken from
+the pool. Token ``i`` is token ``i mod 4`` of chunk ``head + i / 4``, unused
+tokens of the last chunk are zero, every chunk links to the next one, and the
+last chunk links to itself. Chunks are freed only by CLEAR.
+
+Collisions and late stores
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A failed compare means that two contents share a signature. The engine then
+looks the signature and runaway flag up again and compares with every entry
+found, the failed one excepted, in order of bank and way and then stash slot.
+The first equal entry gets the count as above.
+
+When every compare fails, the engine inserts the transaction late, with the
+directory and pool checks of the decision (a failure counts in ``DROP_DIR``
+or ``DROP_POOL``, with no record). A late store copies the tokens, sets the
+count to 1 and then passes a late record (``evt_o.late`` with the directory
+index and runaway flag) to the event unit, and ``TXN_LATE`` counts it.
+``TXN_NEW`` counts only stores decided at close, while ``TXN_USED`` counts
+both. Late records come in job order. The engine waits while the event
+holding register is full, and jobs queue behind it.
+
+The search takes several cycles per entry. Each close of a colliding content
+that is not the entry compared first pays for the search again.
+
+A count update that reaches 2^48-1 passes a record with ``evt_o.txn_sat``
+and sets ``STATUS.txn_sat``. Later updates leave the count at 2^48-1 and pass
+nothing.
+
+Where matcher requests meet
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - two closes of one new transaction a few cycles apart
+     - one STORE and one new-transaction source, the later close compares
+       and the count is exact
+   * - a compare against an entry whose store is still queued
+     - the compare runs after the store, in job order
+   * - a table read of an entry whose store is queued or running
+     - the entry reads as not valid until its count is written
+   * - a table read and a count update of one entry
+     - the count before or after the update
+   * - a close of a content whose late store is still queued
+     - the compare runs after the late store and finds that entry
+
+A directory or chunk read takes at most 8 cycles. Record lookups win the
+directory rows, the engine's chunk writes win the pool, and the table read
+then goes before the engine.
+
+``idle_o`` of the matcher is low while a record is in the lookup stages, a
+directory row write is pending, a job is queued or running, a count update or
+a late or saturation record is waiting, or a ring word write is pending.
 
 Sources, trigger and events
 ---------------------------
@@ -510,7 +853,10 @@ Event records
 ~~~~~~~~~~~~~
 
 Every taken sample that raises at least one event-enabled source writes one
-128-bit record into the 64-entry event FIFO, in sample order. A record that
+128-bit record into the 64-entry event FIFO, in sample order, at the same
+edge that would raise ``trig_o`` (the 16th after its sampling edge). A pop
+taken at the edge where the FIFO is full does not make room for a record
+written at that edge. A record that
 finds the FIFO full is dropped and counted in ``EVT_DROPS``; the trigger does
 not depend on it.
 
@@ -585,7 +931,8 @@ table sets ``TBL_STATUS.error`` with code 1 and reads nothing.
      - DATA0, DATA1 tokens 0 to 3 (token 0 in DATA0 bits 15:0); DATA2 bits
        10:0 next chunk
 
-A read taken while ARMED is a snapshot that may be one sample old. Read
+A read of an invalid entry returns zero in every data word. A read taken
+while ARMED is a snapshot that may be one sample old. Read
 ports of their own serve reads and sweeps (a second copy of the
 per-sample key and count memories, written together with the first), and
 live counts are forwarded from the run registers, merge buffers and
@@ -595,16 +942,17 @@ state and traffic, and a read after DISARMED is exact.
 Preload
 ~~~~~~~
 
-PRELOAD looks up ``PRE_FROM`` and ``PRE_TO`` (64-bit vectors as stored, after
-lane select and mask) in the dictionary and inserts each that is absent,
-without a source and with count zero. It then writes the transition
+PRELOAD looks up ``PRE_FROM`` and then ``PRE_TO`` (64-bit vectors as stored,
+after lane select and mask) in the dictionary and inserts each that is
+absent, without a source and with count zero. Both vectors are always tried,
+so ``PRE_TO`` is inserted even when ``PRE_FROM`` fails. It then writes the transition
 ``{from ID, to ID}`` with ``PRE_FLAGS`` and ``PRE_COUNT``, inserting it when
 absent and overwriting flags and count when present. Equal vectors preload a
 self-loop. Preloaded entries are known, so their first sighting raises no
 new-state or new-transition source.
 
 If either vector cannot be inserted, ``TBL_STATUS.error`` is set with code 2
-and the transition is not written; a vector already inserted stays. If the
+and the transition is not written; a vector inserted stays. If the
 transition cannot be inserted, the error code is 3. A failed insert also sets
 the table's full status bit as a sample would.
 
@@ -633,7 +981,7 @@ returned its response, so no old burst can land on a slot written after the
 restart.
 
 Bursts use the IDs 0 to 3 in turn, so responses may return out of order.
-A burst is issued once 16 records wait, or the oldest waiting record has
+A burst is issued once 8 records wait, or the oldest waiting record has
 waited 8 cycles, or the burst reaches a 4 KB boundary, the buffer end or the
 free space. Setting ``TRACE_CTRL.enable`` starts the buffer over: the next
 record goes to offset zero and ``TRACE_WRPTR`` reads zero, so software sets
@@ -687,9 +1035,12 @@ All registers are 32 bits wide. A transfer to an address not listed, a write
 to a read-only register, or a write of an illegal value completes with
 ``pslverr_o`` high and changes nothing. Writes honour ``pstrb_i``. ``CMD``
 reads as zero. Bits not named in a field read as zero and ignore writes.
-A read of a ``_LO`` word latches the matching ``_HI`` word in one shared
-holding register, and a read of any ``_HI`` word returns that register, so a
-64-bit or 48-bit value is read LO first and then HI. A counter or status word
+The read-only counter pairs (SAMPLES, UNARMED, TIMESTAMP, STATE_OVF and
+TRANS_OVF) share one holding register: a read of a ``_LO`` word latches the
+matching ``_HI`` word, and a read of any of their ``_HI`` words returns the
+holding register, so a 64-bit or 48-bit counter is read LO first and then HI.
+The holding register is zero after reset. Read-write pairs read their own
+registers. A counter or status word
 returns its value in the cycle of the access phase. The APB completer has no
 wait states: ``pready_o`` is high whenever the block is out of reset.
 
