@@ -1,0 +1,23 @@
++incdir+rtl
++incdir+dv/unit/match
+rtl/gz_pkg.sv
+rtl/gz_hash_pkg.sv
+rtl/gz_match_pkg.sv
+rtl/common/gz_delay.sv
+rtl/common/gz_dleft_choose.sv
+rtl/common/gz_fifo.sv
+rtl/common/gz_ram_1p.sv
+rtl/common/gz_rf_1r1w.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/gz_match_ring.sv
+rtl/gz_match_pool.sv
+rtl/gz_match_dir.sv
+rtl/gz_match_engine.sv
+rtl/gz_match.sv
+dv/unit/match/tb_match_pkg.sv
+dv/unit/match/tb_match.sv

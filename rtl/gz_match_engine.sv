@@ -1,0 +1,665 @@
+// Matcher engine: job queue, chain compare and store, collision search and counts.
+module gz_match_engine
+  import gz_pkg::*;
+  import gz_match_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             clear_i,
+    // jobs from the decision
+    input  logic                             job_valid_i,
+    input  job_t                             job_i,
+    output logic                             job_ready_o,
+    // ring
+    input  logic     [   PosW-1:0]           recv_i,
+    output logic                             ring_req_o,
+    output logic     [   PosW-1:0]           ring_pos_o,
+    input  logic                             ring_gnt_i,
+    input  logic     [        3:0][TokW-1:0] ring_tokens_i,
+    output logic     [   PosW-1:0]           oldest_o,        // first position still needed
+    output logic                             oldest_valid_o,
+    // pool
+    output logic                             pool_req_o,
+    output logic                             pool_we_o,
+    output logic     [ ChunkW-1:0]           pool_chunk_o,
+    output logic     [        3:0][TokW-1:0] pool_tokens_o,
+    output logic     [ ChunkW-1:0]           pool_next_o,
+    input  logic                             pool_gnt_i,
+    input  logic     [        3:0][TokW-1:0] pool_tokens_i,
+    // directory
+    output eng_req_t                         dir_req_o,
+    input  logic                             dir_gnt_i,
+    input  eng_rsp_t                         dir_rsp_i,
+    output logic                             dir_rd_req_o,
+    output logic     [DirIdxW-1:0]           dir_rd_index_o,
+    input  logic                             dir_rd_ack_i,
+    input  dir_row_t                         dir_rd_row_i,
+    output logic                             done_o,
+    output logic     [DirIdxW-1:0]           done_index_o,
+    // count reads for the table, held until ack
+    input  logic                             cnt_req_i,
+    input  logic     [DirIdxW-1:0]           cnt_index_i,
+    output logic                             cnt_ack_o,
+    output logic     [ CountW-1:0]           cnt_data_o,
+    // events
+    output txn_evt_t                         evt_o,
+    input  logic                             evt_ready_i,
+    // results
+    output logic                             known_o,
+    output logic                             late_o,
+    output logic                             sat_o,
+    output logic                             busy_o
+);
+
+  `include "gz_assert.svh"
+
+  localparam int unsigned OpDepth = 4;
+
+  typedef enum logic [3:0] {
+    CO_IDLE,
+    CO_LOOKUP,
+    CO_LOOKUP_WAIT,
+    CO_SCAN,
+    CO_READ,
+    CO_COMPARE,
+    CO_INSERT,
+    CO_INSERT_WAIT,
+    CO_STORE,
+    CO_FINISH
+  } coll_e;
+
+  typedef enum logic {
+    OP_SET_ONE = 1'b0,  // new entry, count 1
+    OP_INC     = 1'b1
+  } op_e;
+
+  typedef struct packed {
+    op_e                op;
+    logic               late;
+    logic               runaway;
+    logic [DirIdxW-1:0] dir_index;
+  } op_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               coll;        // a step of the collision search
+    logic               tag;
+    job_kind_e          kind;
+    logic               force_miss;
+    logic               last;
+    logic [2:0]         tokens;      // 1 to 4
+    logic [ChunkW-1:0]  chunk;
+    logic [DirIdxW-1:0] dir_index;
+  } step_t;
+
+  // JOB QUEUE
+  logic fifo_valid;
+  logic fifo_pop;
+  job_t fifo_job;
+  logic [$clog2(JobSlots+1)-1:0] fifo_count;
+
+  gz_fifo #(
+      .Width($bits(job_t)),
+      .Depth(JobSlots)
+  ) u_jobq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (job_valid_i),
+      .in_ready_o (job_ready_o),
+      .in_data_i  (job_i),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (fifo_job),
+      .count_o    (fifo_count)
+  );
+
+  // ISSUE CONTEXT
+  // The main context walks queued jobs; the collision search borrows the
+  // issue port and the main context waits, restarting its job at step 0.
+  logic cur_valid_q;
+  logic cur_tag_q;
+  job_t cur_q;
+  logic [5:0] cur_step_q;
+  logic [PosW-1:0] cur_pos_q;  // ring position of the step, start + 4 * step
+
+  coll_e coll_q;
+  job_t coll_job_q;
+  logic [ChunkW-1:0] coll_head_q;
+  logic [DirIdxW-1:0] coll_index_q;
+  job_kind_e coll_kind_q;
+  logic [5:0] coll_step_q;
+  logic [PosW-1:0] coll_pos_q;
+  logic coll_wait_q;  // a collision step is in flight
+  logic [HitW-1:0] coll_hits_q;
+  logic [NumBanks-1:0][DirSetW-1:0] coll_sets_q;
+
+  logic coll_active;
+  logic ctx_valid;
+  job_kind_e ctx_kind;
+  job_t ctx_job;
+  logic [ChunkW-1:0] ctx_head;
+  logic [DirIdxW-1:0] ctx_index;
+  logic [5:0] ctx_step;
+
+  assign coll_active = (coll_q != CO_IDLE);
+
+  always_comb begin
+    if (coll_active) begin
+      ctx_valid = ((coll_q == CO_COMPARE) || (coll_q == CO_STORE)) && !coll_wait_q;
+      ctx_kind  = coll_kind_q;
+      ctx_job   = coll_job_q;
+      ctx_head  = coll_head_q;
+      ctx_index = coll_index_q;
+      ctx_step  = coll_step_q;
+    end else begin
+      ctx_valid = cur_valid_q;
+      ctx_kind  = cur_q.kind;
+      ctx_job   = cur_q;
+      ctx_head  = cur_q.head;
+      ctx_index = cur_q.dir_index;
+      ctx_step  = cur_step_q;
+    end
+  end
+
+  // STEP ISSUE
+  logic [PosW-1:0] step_pos;
+  logic [8:0] step_left;  // tokens from this step to the end
+  logic step_last;
+  logic [2:0] step_tokens;
+  logic tokens_in;
+  logic op_room;
+  logic step_c_write;  // stage C writes the pool this cycle
+  logic issue;
+  logic flush;
+  step_t c_q;
+
+  assign step_pos = coll_active ? coll_pos_q : cur_pos_q;
+  assign step_left = 9'(ctx_job.length_m1) + 9'd1 - 9'({ctx_step, 2'b00});
+  assign step_last = (step_left <= 9'd4);
+  assign step_tokens = step_last ? step_left[2:0] : 3'd4;
+  // Both distances come straight from registers, with the mux after them.
+  logic [PosW-1:0] cur_ahead;
+  logic [PosW-1:0] coll_ahead;
+
+  assign cur_ahead = recv_i - cur_pos_q;
+  assign coll_ahead = recv_i - coll_pos_q;
+  assign tokens_in = ((coll_active ? coll_ahead : cur_ahead) >= PosW'(step_tokens));
+  assign step_c_write = c_q.valid && (c_q.kind == JOB_STORE);
+
+  logic [$clog2(OpDepth+1)-1:0] op_count;
+  assign op_room = (op_count <= ($clog2(OpDepth + 1))'(OpDepth - 2));
+
+  assign ring_req_o = ctx_valid && tokens_in && !flush && (!step_last || op_room)
+                      && ((ctx_kind == JOB_STORE) || !step_c_write);
+  assign ring_pos_o = step_pos;
+  assign issue = ring_req_o && ring_gnt_i && ((ctx_kind == JOB_STORE) || pool_gnt_i);
+
+  // POOL PORT
+  logic [3:0][TokW-1:0] store_tokens;
+
+  always_comb begin
+    for (int t = 0; t < 4; t++) begin
+      store_tokens[t] = (3'(t) < c_q.tokens) ? ring_tokens_i[t] : '0;
+    end
+  end
+
+  assign pool_req_o = step_c_write || (ring_req_o && ring_gnt_i && (ctx_kind == JOB_COMPARE));
+  assign pool_we_o = step_c_write;
+  assign pool_chunk_o = step_c_write ? c_q.chunk : (ctx_head + ChunkW'(ctx_step));
+  assign pool_tokens_o = store_tokens;
+  assign pool_next_o = c_q.last ? c_q.chunk : (c_q.chunk + ChunkW'(1));
+
+  // STAGE C: COMPARE OR WRITE
+  logic c_match;
+  logic c_miss;
+
+  always_comb begin
+    c_match = !c_q.force_miss;
+    for (int t = 0; t < 4; t++) begin
+      if ((3'(t) < c_q.tokens) && (ring_tokens_i[t] != pool_tokens_i[t])) begin
+        c_match = 1'b0;
+      end
+    end
+  end
+
+  assign c_miss = c_q.valid && (c_q.kind == JOB_COMPARE) && !c_match;
+  assign flush  = c_miss && !c_q.coll;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_q <= '0;
+    end else if (clear_i || flush) begin
+      c_q <= '0;
+    end else begin
+      c_q.valid <= issue;
+      c_q.coll <= coll_active;
+      c_q.tag <= cur_tag_q;
+      c_q.kind <= ctx_kind;
+      c_q.force_miss <= !coll_active && (ctx_kind == JOB_COMPARE)
+                        && (ctx_job.stored_m1 != ctx_job.length_m1);
+      c_q.last <= step_last;
+      c_q.tokens <= step_tokens;
+      c_q.chunk <= ctx_head + ChunkW'(ctx_step);
+      c_q.dir_index <= ctx_index;
+    end
+  end
+
+  // the job a stage C step belongs to, kept for the collision search
+  job_t c_job_q;
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      c_job_q <= ctx_job;
+    end
+  end
+
+  // MAIN CONTEXT
+  logic cur_done;
+  logic cur_drop;
+
+  assign cur_done = issue && !coll_active && step_last;
+  assign cur_drop = flush && (c_q.tag == cur_tag_q);
+  assign fifo_pop = fifo_valid && !flush && !coll_active && (!cur_valid_q || cur_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_tag_q   <= 1'b0;
+      cur_step_q  <= '0;
+      cur_pos_q   <= '0;
+    end else if (clear_i) begin
+      cur_valid_q <= 1'b0;
+      cur_step_q  <= '0;
+    end else if (flush) begin
+      cur_step_q <= '0;
+      cur_pos_q  <= cur_q.start;
+      if (cur_drop) begin
+        cur_valid_q <= 1'b0;
+      end
+    end else if (fifo_pop) begin
+      cur_valid_q <= 1'b1;
+      cur_tag_q   <= !cur_tag_q;
+      cur_step_q  <= '0;
+      cur_pos_q   <= fifo_job.start;
+    end else if (cur_done) begin
+      cur_valid_q <= 1'b0;
+    end else if (issue && !coll_active) begin
+      cur_step_q <= cur_step_q + 6'd1;
+      cur_pos_q  <= cur_pos_q + PosW'(4);
+    end
+  end
+
+
+  always_ff @(posedge clk_i) begin
+    if (fifo_pop) begin
+      cur_q <= fifo_job;
+    end
+  end
+
+  // COUNT OPERATIONS
+  logic op_push;
+  op_t  op_in;
+  logic op_in_ready;
+  logic op_valid;
+  logic op_pop;
+  op_t  op;
+  logic coll_op_push;
+  op_t  coll_op;
+
+  always_comb begin
+    op_push = 1'b0;
+    op_in   = coll_op;
+    if (c_q.valid && !c_q.coll && c_q.last && (c_q.kind == JOB_STORE || c_match)) begin
+      op_push = 1'b1;
+      op_in.op = (c_q.kind == JOB_STORE) ? OP_SET_ONE : OP_INC;
+      op_in.late = 1'b0;
+      op_in.runaway = c_job_q.runaway;
+      op_in.dir_index = c_q.dir_index;
+    end else if (coll_op_push) begin
+      op_push = 1'b1;
+    end
+  end
+
+  gz_fifo #(
+      .Width($bits(op_t)),
+      .Depth(OpDepth)
+  ) u_ops (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (op_push),
+      .in_ready_o (op_in_ready),
+      .in_data_i  (op_in),
+      .out_valid_o(op_valid),
+      .out_ready_i(op_pop),
+      .out_data_o (op),
+      .count_o    (op_count)
+  );
+
+  // COLLISION SEARCH
+  // A failed compare looks the signature up again and compares with every
+  // entry found, then stores the transaction late when all of them differ.
+  logic [$clog2(HitW)-1:0] scan_bit;
+  logic [DirIdxW-1:0] scan_index;
+  logic [HitW-1:0] scan_hits;
+
+  always_comb begin
+    scan_bit = '0;
+    for (int k = HitW - 1; k >= 0; k--) begin
+      if (coll_hits_q[k]) begin
+        scan_bit = ($clog2(HitW))'(k);
+      end
+    end
+    if (scan_bit >= ($clog2(HitW))'(NumBanks * NumWays)) begin
+      scan_index = DirStashBase + DirIdxW'(scan_bit[StashW-1:0]);
+    end else begin
+      scan_index = way_index(scan_bit[3:2], coll_sets_q[scan_bit[3:2]], scan_bit[1:0]);
+    end
+    scan_hits = coll_hits_q;
+    scan_hits[scan_bit] = 1'b0;
+  end
+
+  logic c_coll_done;
+
+  assign c_coll_done = c_q.valid && c_q.coll;
+  assign dir_req_o.valid = (coll_q == CO_LOOKUP) || (coll_q == CO_INSERT);
+  assign dir_req_o.insert = (coll_q == CO_INSERT);
+  assign dir_req_o.runaway = coll_job_q.runaway;
+  assign dir_req_o.signature = coll_job_q.signature;
+  assign dir_req_o.length_m1 = coll_job_q.length_m1;
+  assign dir_rd_req_o = (coll_q == CO_READ);
+  assign dir_rd_index_o = coll_index_q;
+
+  always_comb begin
+    coll_op_push = 1'b0;
+    coll_op.op = (coll_q == CO_STORE) ? OP_SET_ONE : OP_INC;
+    coll_op.late = (coll_q == CO_STORE);
+    coll_op.runaway = coll_job_q.runaway;
+    coll_op.dir_index = coll_index_q;
+    if (c_coll_done && c_q.last && ((coll_q == CO_STORE) || c_match)) begin
+      coll_op_push = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coll_q <= CO_IDLE;
+      coll_step_q <= '0;
+      coll_pos_q <= '0;
+      coll_wait_q <= 1'b0;
+      coll_hits_q <= '0;
+      coll_index_q <= '0;
+    end else if (clear_i) begin
+      coll_q <= CO_IDLE;
+      coll_wait_q <= 1'b0;
+    end else begin
+      if (issue && coll_active) begin
+        coll_wait_q <= 1'b1;
+      end
+      case (coll_q)
+        CO_IDLE: begin
+          if (flush) begin
+            coll_index_q <= c_q.dir_index;
+            coll_q <= CO_LOOKUP;
+          end
+        end
+        CO_LOOKUP: begin
+          if (dir_gnt_i) begin
+            coll_q <= CO_LOOKUP_WAIT;
+          end
+        end
+        CO_LOOKUP_WAIT: begin
+          if (dir_rsp_i.valid) begin
+            coll_hits_q <= dir_rsp_i.hits;
+            coll_sets_q <= dir_rsp_i.sets;
+            coll_q <= CO_SCAN;
+          end
+        end
+        CO_SCAN: begin
+          if (coll_hits_q == '0) begin
+            coll_q <= CO_INSERT;
+          end else begin
+            coll_hits_q  <= scan_hits;
+            coll_index_q <= scan_index;
+            if (scan_index != coll_job_q.dir_index) begin
+              coll_q <= CO_READ;
+            end
+          end
+        end
+        CO_READ: begin
+          if (dir_rd_ack_i) begin
+            if (dir_rd_row_i.length_m1 == coll_job_q.length_m1) begin
+              coll_head_q <= dir_rd_row_i.head;
+              coll_kind_q <= JOB_COMPARE;
+              coll_step_q <= '0;
+              coll_pos_q <= coll_job_q.start;
+              coll_q <= CO_COMPARE;
+            end else begin
+              coll_q <= CO_SCAN;
+            end
+          end
+        end
+        CO_COMPARE: begin
+          if (c_coll_done) begin
+            coll_wait_q <= 1'b0;
+            coll_step_q <= coll_step_q + 6'd1;
+            coll_pos_q  <= coll_pos_q + PosW'(4);
+            if (!c_match) begin
+              coll_q <= CO_SCAN;
+            end else if (c_q.last) begin
+              coll_q <= CO_FINISH;
+            end
+          end
+        end
+        CO_INSERT: begin
+          if (dir_gnt_i) begin
+            coll_q <= CO_INSERT_WAIT;
+          end
+        end
+        CO_INSERT_WAIT: begin
+          if (dir_rsp_i.valid && dir_rsp_i.insert_ok) begin
+            coll_head_q <= dir_rsp_i.head;
+            coll_index_q <= dir_rsp_i.dir_index;
+            coll_kind_q <= JOB_STORE;
+            coll_step_q <= '0;
+            coll_pos_q <= coll_job_q.start;
+            coll_q <= CO_STORE;
+          end else if (dir_rsp_i.valid) begin
+            coll_q <= CO_FINISH;
+          end
+        end
+        CO_STORE: begin
+          if (c_coll_done) begin
+            coll_wait_q <= 1'b0;
+            coll_step_q <= coll_step_q + 6'd1;
+            coll_pos_q  <= coll_pos_q + PosW'(4);
+            if (c_q.last) begin
+              coll_q <= CO_FINISH;
+            end
+          end
+        end
+        CO_FINISH: begin
+          coll_q <= CO_IDLE;
+        end
+        default: begin
+          coll_q <= CO_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flush) begin
+      coll_job_q <= c_job_q;
+    end
+  end
+
+  // COUNTS
+  // A count is read, incremented and written in the next cycle. The last
+  // result is kept in a forwarding register, so a repeat of the same entry
+  // skips the read and takes one cycle.
+  logic [DirStash-1:0][CountW-1:0] stash_cnt_q;
+  logic                            fwd_valid_q;
+  logic [ DirIdxW-1:0]             fwd_index_q;
+  logic [  CountW-1:0]             fwd_count_q;
+  logic                            rd_wait_q;  // count read issued, data this cycle
+  logic                            tbl_pend_q;
+  logic [ DirIdxW-1:0]             tbl_index_q;
+
+  typedef struct packed {
+    logic late;
+    logic sat;
+  } evt_flag_t;
+
+  evt_flag_t              evt_pending;
+
+  logic                   op_stash;
+  logic                   op_fwd;
+  logic      [CountW-1:0] op_old;
+  logic      [CountW-1:0] op_new;
+  logic                   op_ready;  // the old count is known this cycle
+  logic                   evt_free;
+  logic                   ram_req;
+  logic                   ram_we;
+  logic      [      10:0] ram_addr;
+  logic      [CountW-1:0] ram_rdata;
+  logic                   tbl_fire;
+  logic                   op_read;
+
+  assign op_stash = op.dir_index[DirIdxW-1];
+  assign op_fwd   = fwd_valid_q && (fwd_index_q == op.dir_index);
+  assign evt_free = !evt_o.valid || evt_ready_i;
+
+  always_comb begin
+    if (op_fwd) begin
+      op_old = fwd_count_q;
+    end else if (op_stash) begin
+      op_old = stash_cnt_q[op.dir_index[StashW-1:0]];
+    end else begin
+      op_old = ram_rdata;
+    end
+    if (op.op == OP_SET_ONE) begin
+      op_new = CountW'(1);
+    end else if (op_old == CountMax) begin
+      op_new = op_old;
+    end else begin
+      op_new = op_old + CountW'(1);
+    end
+  end
+
+  assign evt_pending.late = op.late;
+  assign evt_pending.sat = (op.op == OP_INC) && (op_old == CountMax - CountW'(1));
+  assign op_ready = (op.op == OP_SET_ONE) || op_fwd || op_stash || rd_wait_q;
+  assign op_pop = op_valid && op_ready && (evt_free || !(evt_pending.late || evt_pending.sat));
+
+  // the table read goes before an op read, never before an op write
+  assign op_read = op_valid && !op_ready && !rd_wait_q;
+  assign tbl_fire = cnt_req_i && !tbl_pend_q && !cnt_index_i[DirIdxW-1] && !(op_pop && !op_stash);
+  assign ram_we = op_pop && !op_stash;
+  assign ram_req = ram_we || tbl_fire || (op_read && !tbl_fire);
+  assign ram_addr = ram_we ? op.dir_index[10:0] : (tbl_fire ? cnt_index_i[10:0]
+                                                           : op.dir_index[10:0]);
+
+  gz_ram_1p #(
+      .Depth(DirEntries),
+      .Width(CountW)
+  ) u_counts (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(op_new),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_wait_q <= 1'b0;
+      tbl_pend_q <= 1'b0;
+      tbl_index_q <= '0;
+      fwd_valid_q <= 1'b0;
+      fwd_index_q <= '0;
+      fwd_count_q <= '0;
+      evt_o <= '0;
+    end else if (clear_i) begin
+      rd_wait_q <= 1'b0;
+      tbl_pend_q <= 1'b0;
+      fwd_valid_q <= 1'b0;
+      evt_o <= '0;
+    end else begin
+      rd_wait_q  <= op_read && !tbl_fire;
+      tbl_pend_q <= tbl_fire || (cnt_req_i && !tbl_pend_q && cnt_index_i[DirIdxW-1]);
+      if (cnt_req_i && !tbl_pend_q) begin
+        tbl_index_q <= cnt_index_i;
+      end
+      if (op_pop) begin
+        fwd_valid_q <= 1'b1;
+        fwd_index_q <= op.dir_index;
+        fwd_count_q <= op_new;
+      end
+      if (evt_o.valid && evt_ready_i) begin
+        evt_o.valid <= 1'b0;
+      end
+      if (op_pop && (evt_pending.late || evt_pending.sat)) begin
+        evt_o.valid <= 1'b1;
+        evt_o.late <= evt_pending.late;
+        evt_o.txn_sat <= evt_pending.sat;
+        evt_o.runaway <= op.runaway;
+        evt_o.dir_index <= op.dir_index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stash_cnt_q <= '0;
+    end else if (op_pop && op_stash) begin
+      stash_cnt_q[op.dir_index[StashW-1:0]] <= op_new;
+    end
+  end
+
+  assign cnt_ack_o = tbl_pend_q;
+  assign cnt_data_o = tbl_index_q[DirIdxW-1] ? stash_cnt_q[tbl_index_q[StashW-1:0]] : ram_rdata;
+
+  assign done_o = op_pop && (op.op == OP_SET_ONE);
+  assign done_index_o = op.dir_index;
+  assign known_o = op_pop && (op.op == OP_INC);
+  assign late_o = op_pop && op.late;
+  assign sat_o = op_pop && evt_pending.sat;
+
+  // The row read in the search needs only the head and the length, and the
+  // queue level is not used because the decision checks its ready.
+  logic unused_inputs;
+  assign unused_inputs = ^{dir_rd_row_i.signature, dir_rd_row_i.runaway, fifo_count};
+
+  // RING OCCUPANCY
+  always_comb begin
+    oldest_valid_o = 1'b1;
+    if (coll_active) begin
+      oldest_o = coll_job_q.start;
+    end else if (c_q.valid && (c_q.kind == JOB_COMPARE)) begin
+      oldest_o = c_job_q.start;
+    end else if (cur_valid_q) begin
+      oldest_o = cur_q.start;
+    end else if (fifo_valid) begin
+      oldest_o = fifo_job.start;
+    end else begin
+      oldest_o = '0;
+      oldest_valid_o = 1'b0;
+    end
+  end
+
+  assign busy_o = fifo_valid || cur_valid_q || c_q.valid || coll_active || op_valid || evt_o.valid;
+
+  // ASSERTIONS
+  `GZ_ASSERT(a_op_room, op_push |-> op_in_ready)
+  `GZ_ASSERT(a_jobq_push, job_valid_i |-> job_ready_o)
+  `GZ_ASSERT(a_evt_held, evt_o.valid && !evt_ready_i |=> evt_o.valid && $stable(evt_o))
+  `GZ_ASSERT(a_one_op_source, !(c_q.valid && !c_q.coll && c_q.last && coll_op_push))
+  `GZ_ASSERT(a_no_flush_in_search, flush |-> !coll_active)
+  `GZ_ASSERT(a_store_len, c_q.valid && c_q.kind == JOB_STORE |-> !c_q.force_miss)
+  `GZ_ASSERT_KNOWN_IF(a_op_known, op, op_valid)
+
+endmodule

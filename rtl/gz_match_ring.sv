@@ -1,0 +1,200 @@
+// Token ring: write buffer, two interleaved word banks and the engine read port.
+module gz_match_ring
+  import gz_pkg::*;
+  import gz_match_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic tok_valid_i,
+    input logic [TokW-1:0] tok_i,
+    input logic tok_first_i,
+    input logic [PosW-1:0] tail_i,  // oldest position still needed
+    output logic [PosW-1:0] recv_o,  // next token position
+    output logic [(1<<SeqW)-1:0] lost_o,  // per transaction, a token was discarded
+    input logic decided_i,  // the decision of transaction seq_i was made
+    input logic [SeqW-1:0] decided_seq_i,
+    input logic rd_req_i,
+    input logic [PosW-1:0] rd_pos_i,
+    output logic rd_gnt_o,
+    output logic [3:0][TokW-1:0] rd_tokens_o,  // cycle after the grant
+    output logic busy_o  // a word write is pending
+);
+
+  `include "gz_assert.svh"
+
+  localparam int unsigned WordNumW = PosW - 3;
+  localparam int unsigned BankAddrW = RingWordW - 1;
+
+  logic [PosW-1:0] recv_q;
+  logic [SeqW-1:0] seq_q;
+  logic [(1<<SeqW)-1:0] lost_q;
+  logic [TokPerWord-1:0][TokW-1:0] buf_q;
+  logic wb_valid_q;
+  logic [RingWordW-1:0] wb_word_q;
+  logic [TokPerWord-1:0][TokW-1:0] wb_data_q;
+
+  // ACCEPTANCE
+  // A token is kept only when the whole ring word it lands in is free, so a
+  // word written back never overwrites tokens of a job still waiting.
+  logic [PosW-1:0] word_end;
+  logic [PosW-1:0] ahead;
+  logic accept;
+  logic word_done;
+
+  assign word_end = {recv_q[PosW-1:3], 3'b000} + PosW'(TokPerWord);
+  assign ahead = word_end - tail_i;
+  assign accept = (ahead <= PosW'(RingTokens));
+  assign word_done = tok_valid_i && accept && (recv_q[2:0] == 3'd7);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recv_q <= '0;
+      seq_q  <= '1;
+      lost_q <= '0;
+    end else if (clear_i) begin
+      recv_q <= '0;
+      seq_q  <= '1;
+      lost_q <= '0;
+    end else begin
+      // A flag is cleared at its decision, because the tokens of a later
+      // transaction with the same number may come after its own decision.
+      if (decided_i) begin
+        lost_q[decided_seq_i] <= 1'b0;
+      end
+      if (tok_valid_i) begin
+        recv_q <= recv_q + PosW'(1);
+        if (tok_first_i) begin
+          seq_q <= seq_q + SeqW'(1);
+          lost_q[seq_q+SeqW'(1)] <= !accept;
+        end else if (!accept) begin
+          lost_q[seq_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // WRITE BUFFER
+  always_ff @(posedge clk_i) begin
+    if (tok_valid_i && accept) begin
+      buf_q[recv_q[2:0]] <= tok_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      wb_word_q  <= '0;
+    end else if (clear_i) begin
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= word_done;
+      if (word_done) begin
+        wb_word_q <= recv_q[RingWordW+2:3];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_done) begin
+      wb_data_q <= buf_q;
+      wb_data_q[7] <= tok_i;
+    end
+  end
+
+  // WORD BANKS
+  // Even ring words sit in bank 0 and odd words in bank 1, so the two words
+  // that hold any four consecutive tokens are read in one cycle.
+  logic [WordNumW-1:0] rd_word;
+  logic rd_fire;
+  logic [1:0] bank_req;
+  logic [1:0] bank_we;
+  logic [1:0][BankAddrW-1:0] bank_addr;
+  logic [1:0][TokPerWord*TokW-1:0] bank_rdata;
+
+  assign rd_word  = rd_pos_i[PosW-1:3];
+  assign rd_gnt_o = !wb_valid_q;
+  assign rd_fire  = rd_req_i && rd_gnt_o;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_we[b]  = wb_valid_q && (wb_word_q[0] == b[0]);
+      bank_req[b] = bank_we[b] || rd_fire;
+    end
+    if (wb_valid_q) begin
+      bank_addr[0] = wb_word_q[RingWordW-1:1];
+      bank_addr[1] = wb_word_q[RingWordW-1:1];
+    end else begin
+      bank_addr[1] = rd_word[RingWordW-1:1];
+      bank_addr[0] = rd_word[RingWordW-1:1] + BankAddrW'(rd_word[0]);
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    gz_ram_1p #(
+        .Depth(RingWords / 2),
+        .Width(TokPerWord * TokW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(wb_data_q),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // READ ALIGNMENT
+  // Words still in the write buffer are taken from a snapshot made at the grant.
+  logic rd_odd_q;
+  logic [2:0] rd_offset_q;
+  logic [1:0] rd_fwd_q;
+  logic [TokPerWord-1:0][TokW-1:0] rd_buf_q;
+  logic [1:0][TokPerWord-1:0][TokW-1:0] rd_words;
+  logic [2*TokPerWord-1:0][TokW-1:0] rd_window;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_odd_q <= 1'b0;
+      rd_offset_q <= '0;
+      rd_fwd_q <= '0;
+    end else begin
+      if (rd_fire) begin
+        rd_odd_q <= rd_word[0];
+        rd_offset_q <= rd_pos_i[2:0];
+        rd_fwd_q[0] <= (rd_word == recv_q[PosW-1:3]);
+        rd_fwd_q[1] <= (rd_word + WordNumW'(1) == recv_q[PosW-1:3]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_fire) begin
+      rd_buf_q <= buf_q;
+    end
+  end
+
+  always_comb begin
+    rd_words[0] = rd_odd_q ? bank_rdata[1] : bank_rdata[0];
+    rd_words[1] = rd_odd_q ? bank_rdata[0] : bank_rdata[1];
+    for (int w = 0; w < 2; w++) begin
+      if (rd_fwd_q[w]) begin
+        rd_words[w] = rd_buf_q;
+      end
+    end
+    rd_window = rd_words;
+    for (int t = 0; t < 4; t++) begin
+      rd_tokens_o[t] = rd_window[rd_offset_q+4'(t)];
+    end
+  end
+
+  assign recv_o = recv_q;
+  assign lost_o = lost_q;
+  assign busy_o = wb_valid_q;
+
+  // ASSERTIONS
+  `GZ_ASSERT(a_read_in_ring, rd_req_i |-> ((rd_pos_i - tail_i) < PosW'(RingTokens)))
+  `GZ_ASSERT_MUTEX(a_one_bank_write, bank_we[0], bank_we[1])
+
+endmodule
