@@ -733,8 +733,8 @@ tokens have arrived.
 - COMPARE reads the chunks of the hit entry and compares four tokens a step.
   A different length is a failed compare. When all tokens are equal the count
   goes up by one and ``TXN_KNOWN`` counts it.
-- Count updates follow in job order. An update takes two cycles, or one when
-  it is for the same entry as the update before.
+- Count updates follow in job order. An update takes two cycles, or one for
+  a stash entry or for the same entry as the update before.
 
 A transaction of up to four tokens takes one step, so the engine keeps up with
 the fastest close records (one every two cycles, two tokens each) and retires
@@ -791,7 +791,7 @@ Where matcher requests meet
 
 A directory or chunk read takes at most 8 cycles. Record lookups win the
 directory rows, the engine's chunk writes win the pool, and the table read
-then goes before the engine.
+then goes before pending row writes and the engine.
 
 ``idle_o`` of the matcher is low while a record is in the lookup stages, a
 directory row write is pending, a job is queued or running, a count update or
