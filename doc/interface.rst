@@ -969,13 +969,16 @@ buffer. The writer never writes the 16 bytes just before ``TRACE_RDPTR``, so
 the buffer is full when the write pointer is 16 bytes behind the read
 pointer. When event and sweep records are both waiting, they alternate.
 
-``TRACE_WRPTR`` advances only across bursts whose responses, and the
-responses of every earlier burst, came back OKAY. An error response (SLVERR
+A record is stored little-endian: record bit 0 is bit 0 of the byte at the
+lowest address. ``TRACE_WRPTR`` advances only across bursts whose responses,
+and the responses of every earlier burst, came back OKAY. An error response (SLVERR
 or DECERR) sets ``TRACE_STATUS.error`` and ``IRQ_STATUS.trace_err`` and stops
 new bursts. Every outstanding burst issued after the failed one is treated
 as failed, whatever its response, and the records of every failed burst are
-counted in ``TRACE_LOST``. The next write address rewinds to the start of the
-first failed burst. Writing resumes there only when software has cleared the
+counted in ``TRACE_LOST``, which is final once every burst issued before the
+stop has responded. The next write address rewinds to the start of the first
+failed burst in issue order, which is the earliest burst with an error
+response or any burst after it. Writing resumes there only when software has cleared the
 error and every burst issued before the stop has finished its data and
 returned its response, so no old burst can land on a slot written after the
 restart.
@@ -988,8 +991,9 @@ record goes to offset zero and ``TRACE_WRPTR`` reads zero, so software sets
 ``TRACE_RDPTR`` to zero before it enables the writer. Clearing the enable
 stops taking records; bursts already formed still complete.
 
-``TRACE_STATUS.idle`` is set when no record waits and no burst is
-outstanding. ``IRQ_STATUS.trace_wmark`` is set when the unread bytes reach
+``TRACE_STATUS.idle`` is set when no sweep runs, no burst is outstanding,
+the writer holds no record and, while it is enabled, the event FIFO is
+empty. ``IRQ_STATUS.trace_wmark`` is set when the unread bytes reach
 ``TRACE_WMARK``. ``TRACE_BASE`` and ``TRACE_SIZE`` (multiples of 16 bytes,
 size 256 bytes or more) can be written only while the writer is disabled and
 idle.
@@ -1004,7 +1008,8 @@ per chunk of its token chain, in chain order. The sweep reads through the
 same read ports as TBL_READ, one entry at a time; a TBL_READ takes the next
 free port turn, so it waits for at most one sweep read. A sweep records live
 counts while ARMED and exact ones after DISARMED. SWEEP_CANCEL ends it after
-the record in flight and sets ``SWEEP_STATUS.cancelled``.
+the record in flight and sets ``SWEEP_STATUS.cancelled``; a cancelled sweep
+also sets ``SWEEP_STATUS.done`` and ``IRQ_STATUS.sweep_done``.
 
 .. list-table::
    :header-rows: 1

@@ -479,7 +479,7 @@ module gz_ela
 
   always_comb begin
     trace_stat = '0;
-    trace_stat.idle = trace_idle;
+    trace_stat.idle = trace_idle && !sweep_busy && (evt_empty || !trace_cfg.enable);
     trace_stat.error = trace_error;
     trace_stat.resp = trace_resp;
     trace_stat.full = trace_full;
