@@ -65,6 +65,21 @@ interface gz_bus_if (
   logic           s_awvalid;
   logic           s_wvalid;
   logic           s_bready;
+  logic           s_awready;
+  logic           s_wready;
+  logic   [  3:0] s_awid;
+  logic   [ 47:0] s_awaddr;
+  logic   [  7:0] s_awlen;
+  logic   [  2:0] s_awsize;
+  logic   [  1:0] s_awburst;
+  logic           s_awlock;
+  logic   [  3:0] s_awcache;
+  logic   [  2:0] s_awprot;
+  logic   [  3:0] s_awqos;
+  logic   [127:0] s_wdata;
+  logic   [ 15:0] s_wstrb;
+  logic           s_wlast;
+  logic           s_bvalid;
   longint         edges;  // rising edges since time zero
 
   initial edges = 0;
@@ -89,6 +104,21 @@ interface gz_bus_if (
     s_awvalid   <= awvalid;
     s_wvalid    <= wvalid;
     s_bready    <= bready;
+    s_awready   <= awready;
+    s_wready    <= wready;
+    s_awid      <= awid;
+    s_awaddr    <= awaddr;
+    s_awlen     <= awlen;
+    s_awsize    <= awsize;
+    s_awburst   <= awburst;
+    s_awlock    <= awlock;
+    s_awcache   <= awcache;
+    s_awprot    <= awprot;
+    s_awqos     <= awqos;
+    s_wdata     <= wdata;
+    s_wstrb     <= wstrb;
+    s_wlast     <= wlast;
+    s_bvalid    <= bvalid;
     edges       <= edges + 1;
   end
 endinterface

@@ -1,6 +1,7 @@
 // Top-level testbench environment of Guzheng-ELA.
 package gz_env_pkg;
   import gz_model_pkg::*;
+  import gz_axi_pkg::*;
 
   // REGISTER MAP
   localparam bit [11:0] RegId = 12'h000;
@@ -592,40 +593,6 @@ package gz_env_pkg;
     endtask
   endclass
 
-  // AXI SUBORDINATE
-  // The trace writer stays disabled for now, so the subordinate accepts
-  // addresses and data and never answers. Backpressure and error responses
-  // come with the trace writer.
-  class gz_axi_subordinate extends gz_agent;
-    int aw_ready_pct = 100;
-    int w_ready_pct = 100;
-    bit writer_enabled;
-
-    function new(virtual gz_bus_if vif);
-      super.new(vif);
-    endfunction
-
-    function void init();
-      vif.awready = 1'b1;
-      vif.wready = 1'b1;
-      vif.bvalid = 1'b0;
-      vif.bid = '0;
-      vif.bresp = '0;
-    endfunction
-
-    function void reset();
-      init();
-    endfunction
-
-    task run();
-      forever begin
-        sample_point();
-        if (vif.s_rst_n && !writer_enabled && (vif.s_awvalid || vif.s_wvalid))
-          gz_errors::report("AXI valid raised while the trace writer is disabled");
-      end
-    endtask
-  endclass
-
   // MONITOR AND TRIGGER CHECKER
   class gz_monitor extends gz_agent;
     gz_model model;
@@ -821,7 +788,7 @@ package gz_env_pkg;
     endfunction
 
     function int errors();
-      return sb.errors + gz_errors::count;
+      return sb.errors + gz_errors::count + axi.errors;
     endfunction
 
     // Reset low for a random 3 to 10 cycles, then wait for the end of reset.

@@ -2,10 +2,14 @@
 package gz_tests_pkg;
   import gz_model_pkg::*;
   import gz_env_pkg::*;
+  import gz_axi_pkg::*;
+  import gz_trace_check_pkg::*;
 
   `include "gz_test_base.sv"
   `include "gz_test_tables.sv"
   `include "gz_test_ctrl.sv"
+  `include "gz_test_trace.sv"
+  `include "gz_test_txn.sv"
 
   class gz_test_factory;
     static function gz_test create(string name, virtual gz_bus_if vif);
@@ -44,6 +48,98 @@ package gz_tests_pkg;
         end
         "apb": begin
           gz_test_apb test = new(vif);
+          return test;
+        end
+        "trace_basic": begin
+          gz_test_trace_basic test = new(vif);
+          return test;
+        end
+        "trace_wrap": begin
+          gz_test_trace_wrap test = new(vif);
+          return test;
+        end
+        "trace_error_mid": begin
+          gz_test_trace_error_mid test = new(vif);
+          return test;
+        end
+        "trace_err_resume": begin
+          gz_test_trace_err_resume test = new(vif);
+          return test;
+        end
+        "sweep_states": begin
+          gz_test_sweep test = new(vif, "sweep_states", TableState);
+          return test;
+        end
+        "sweep_trans": begin
+          gz_test_sweep test = new(vif, "sweep_trans", TableTrans);
+          return test;
+        end
+        "sweep_live": begin
+          gz_test_sweep_live test = new(vif);
+          return test;
+        end
+        "sweep_cancel": begin
+          gz_test_sweep_cancel test = new(vif);
+          return test;
+        end
+        "reset_axi": begin
+          gz_test_reset_axi test = new(vif);
+          return test;
+        end
+        "txn_back_to_back": begin
+          gz_test_txn_back_to_back test = new(vif);
+          return test;
+        end
+        "txn_runaway": begin
+          gz_test_txn_runaway test = new(vif);
+          return test;
+        end
+        "txn_runaway_key": begin
+          gz_test_txn_runaway_key test = new(vif);
+          return test;
+        end
+        "txn_learn_mid": begin
+          gz_test_txn_learn_mid test = new(vif);
+          return test;
+        end
+        "txn_c2": begin
+          gz_test_txn_threshold test = new(vif, "txn_c2", 2);
+          return test;
+        end
+        "txn_c1023": begin
+          gz_test_txn_threshold test = new(vif, "txn_c1023", 1023);
+          return test;
+        end
+        "txn_gap": begin
+          gz_test_txn_gap test = new(vif);
+          return test;
+        end
+        "txn_collide": begin
+          gz_test_txn_collide test = new(vif);
+          return test;
+        end
+        "txn_pool2048": begin
+          gz_test_txn_pool2048 test = new(vif);
+          return test;
+        end
+        "txn_drops": begin
+          gz_test_txn_drops test = new(vif);
+          return test;
+        end
+        "txn_drops_dir": begin
+          gz_test_txn_drops_dir test = new(vif);
+          return test;
+        end
+        "txn_sameset": begin
+          gz_test_txn_sameset test = new(vif);
+          return test;
+        end
+        "txn_drain": begin
+          gz_test_txn_drain test = new(vif);
+          return test;
+        end
+        "txn_ovf_idle": begin
+          gz_test_txn_ovf_idle test = new(vif);
           return test;
         end
         default: return null;

@@ -1,0 +1,945 @@
+// Tests of the trace writer, its error handling and the table sweep.
+
+// TRACE BASE
+class gz_test_trace_base extends gz_test;
+  localparam int IrqTraceErr = 18;
+  localparam int IrqSweepDone = 20;
+  localparam int TraceIdle = 0;
+  localparam int TraceError = 1;
+  localparam int TraceFull = 4;
+  localparam int SweepBusy = 0;
+  localparam int SweepDone = 1;
+  localparam int SweepCancelled = 2;
+  localparam int PollLimit = 20_000;
+
+  gz_trace_checker tracer;
+  gz_axi_subordinate axi;
+  bit [47:0] buffer_base;
+  bit [31:0] buffer_size;
+  bit [31:0] sw_rdptr;
+  bit [31:0] last_wrptr;
+  bit [127:0] stream[$];  // records read by software, in buffer order
+  int full_seen;
+  bit reader_stop;
+
+  function new(string name, virtual gz_bus_if vif, longint default_cycles);
+    super.new(name, vif, default_cycles);
+    axi = env.axi;
+    tracer = new(model, axi);
+    axi.observer = tracer;
+  endfunction
+
+  function void figure(string text);
+    $display("FIGURE: %s: %s", name, text);
+  endfunction
+
+  // WRITER SET-UP
+  task enable_writer(bit [47:0] base, bit [31:0] size);
+    write(RegTraceCtrl, 32'd0);
+    write(RegTraceBaseLo, base[31:0]);
+    write(RegTraceBaseHi, 32'(base[47:32]));
+    write(RegTraceSize, size);
+    write(RegTraceRdptr, 32'd0);
+    buffer_base = base;
+    buffer_size = size;
+    sw_rdptr = 0;
+    last_wrptr = 0;
+    axi.buffer_known = 1'b1;
+    axi.buffer_base = base;
+    axi.buffer_size = size;
+    axi.writer_enabled = 1'b1;
+    write(RegTraceCtrl, 32'd1);
+    tracer.start_buffer(base, size, vif.edges);
+  endtask
+
+  // SOFTWARE READER
+  task read_wrptr(output bit [31:0] wrptr);
+    read(RegTraceWrptr, wrptr);
+    if (wrptr[3:0] != 4'h0 || wrptr >= buffer_size)
+      error($sformatf(
+            "TRACE_WRPTR 0x%0h is not a record offset in a buffer of 0x%0h", wrptr, buffer_size));
+    last_wrptr = wrptr;
+  endtask
+
+  // Reads up to max_records records below TRACE_WRPTR and hands their slots back.
+  task drain(int max_records = 1 << 30);
+    bit [31:0] wrptr;
+    int taken;
+    read_wrptr(wrptr);
+    if (wrptr[3:0] != 4'h0 || wrptr >= buffer_size) return;
+    taken = 0;
+    while (sw_rdptr != wrptr && taken < max_records) begin
+      stream.push_back(tracer.take(int'(sw_rdptr)));
+      sw_rdptr = (sw_rdptr + 16) % buffer_size;
+      taken++;
+    end
+    if (taken != 0) begin
+      write(RegTraceRdptr, sw_rdptr);
+      tracer.note_rdptr(vif.edges, sw_rdptr);
+    end
+  endtask
+
+  task reader(int gap_min, int gap_max, int step_max);
+    bit [31:0] status;
+    while (!reader_stop) begin
+      cycles($urandom_range(gap_max, gap_min));
+      read(RegTraceStatus, status);
+      if (status[TraceFull]) full_seen++;
+      drain($urandom_range(step_max, 1));
+    end
+  endtask
+
+  // Waits for TRACE_STATUS.idle with the event FIFO empty, reading as it goes.
+  task wait_trace_idle();
+    bit [31:0] status;
+    bit [31:0] level;
+    int polls;
+    polls = 0;
+    forever begin
+      drain();
+      read(RegTraceStatus, status);
+      read(RegStatus, level);
+      if (status[TraceIdle] && level[22:16] == 0) break;
+      if (++polls > PollLimit) begin
+        error($sformatf("TRACE_STATUS 0x%08h, STATUS 0x%08h: writer not idle", status, level));
+        break;
+      end
+      cycles(4);
+    end
+    drain();
+  endtask
+
+  task wait_edges(ref int unsigned value, input int unsigned target, input int limit,
+                  input string what);
+    int waited;
+    waited = 0;
+    while (value < target) begin
+      cycles(1);
+      if (++waited > limit) begin
+        error($sformatf("%s not seen within %0d cycles", what, limit));
+        break;
+      end
+    end
+  endtask
+
+  // EVENTS
+  // Every expected event record is in the stream, lost to a failed burst or dropped.
+  function void account_events(bit [127:0] records[$], int lost, bit [31:0] drops, string what);
+    bit [127:0] events[$];
+    int skipped;
+    int pending;
+    foreach (records[i]) if (records[i][127:124] == 4'(TypeEvent)) events.push_back(records[i]);
+    skipped = tracer.match_events(events, 1'b1, what);
+    pending = tracer.pending_events();
+    if (skipped + pending != int'(drops))
+      error($sformatf(
+            "%s: %0d expected records missing from the buffer and the failed bursts, EVT_DROPS %0d",
+            what,
+            skipped + pending,
+            drops
+            ));
+    tracer.flush_events();
+    figure($sformatf(
+           "%s: event records written %0d, dropped %0d, lost %0d",
+           what,
+           events.size() - lost,
+           drops,
+           lost
+           ));
+  endfunction
+
+  function void split(bit [127:0] records[$], int record_type, ref bit [127:0] out[$]);
+    out.delete();
+    foreach (records[i]) if (records[i][127:124] == 4'(record_type)) out.push_back(records[i]);
+  endfunction
+
+  // SWEEP
+  task start_sweep(int table_id);
+    write(RegSweepCtrl, 32'(table_id));
+    command(CmdSweepStart);
+    model.note_busy(model.tbl_busy, 1'b1, model.trace_error);
+  endtask
+
+  // Cycles from the call to SWEEP_STATUS.busy low, reading the buffer as it goes.
+  task wait_sweep(output int taken_cycles, output bit [31:0] status);
+    longint start_edge;
+    int polls;
+    start_edge = vif.edges;
+    polls = 0;
+    forever begin
+      read(RegSweepStatus, status);
+      if (!status[SweepBusy]) break;
+      if (++polls > PollLimit) begin
+        error($sformatf("SWEEP_STATUS 0x%08h: sweep still busy", status));
+        break;
+      end
+      drain();
+    end
+    taken_cycles = int'(vif.edges - start_edge);
+    model.note_busy(model.tbl_busy, 1'b0, model.trace_error);
+  endtask
+
+  task sweep_exact(int table_id, string what);
+    bit [127:0] records[$];
+    bit [31:0] status;
+    int taken_cycles;
+    stream.delete();
+    start_sweep(table_id);
+    wait_sweep(taken_cycles, status);
+    if (!status[SweepDone] || status[SweepCancelled])
+      error($sformatf("%s: SWEEP_STATUS 0x%08h, expected done and not cancelled", what, status));
+    wait_trace_idle();
+    split(stream, table_id == TableState ? TypeState : TypeTrans, records);
+    if (records.size() != stream.size())
+      error($sformatf(
+            "%s: %0d of %0d records are not sweep records",
+            what,
+            stream.size() - records.size(),
+            stream.size()
+            ));
+    tracer.compare_sweep(table_id, records, 1'b0, what);
+    figure($sformatf("%s %0d records in %0d cycles", what, records.size(), taken_cycles));
+  endtask
+
+  // ERROR ACCOUNTING
+  // The stream as written before the error, then the records of the failed bursts,
+  // then the stream after the restart at the first failed burst.
+  function void accounted_stream(int restart_offset, ref bit [127:0] records[$]);
+    int split_at;
+    records.delete();
+    split_at = restart_offset / 16;
+    for (int i = 0; i < split_at && i < stream.size(); i++) records.push_back(stream[i]);
+    foreach (axi.bursts[seq])
+    if (axi.is_failed(seq))
+      foreach (axi.bursts[seq].data[b]) records.push_back(axi.bursts[seq].data[b]);
+    for (int i = split_at; i < stream.size(); i++) records.push_back(stream[i]);
+  endfunction
+
+  function int lost_beats();
+    int beats;
+    beats = 0;
+    foreach (axi.bursts[seq]) if (axi.is_failed(seq)) beats += axi.bursts[seq].beats;
+    return beats;
+  endfunction
+
+  task wait_data_complete(int bursts);
+    int waited;
+    waited = 0;
+    while (axi.bursts.size() < bursts || axi.b_queue.size() < bursts) begin
+      cycles(1);
+      if (++waited > 20_000) begin
+        error($sformatf("%0d bursts with complete data not seen", bursts));
+        break;
+      end
+    end
+  endtask
+
+  task wait_error_response(output longint at_edge);
+    int waited;
+    waited = 0;
+    while (axi.first_failed.size() == 0) begin
+      cycles(1);
+      if (++waited > 20_000) begin
+        error("error response not taken by the writer");
+        break;
+      end
+    end
+    at_edge = vif.edges;
+  endtask
+
+  task read_drops(output bit [31:0] drops);
+    read(RegEvtDrops, drops);
+  endtask
+
+  task finish_trace();
+    env.bus.wait_empty();
+    gz_errors::count += tracer.errors;
+    $display(
+        "AXI: %0d bursts, %0d beats, %0d OKAY and %0d error responses, at most %0d outstanding",
+        axi.bursts.size(), axi.beats_accepted, axi.responses_ok, axi.responses_error,
+        axi.max_outstanding);
+  endtask
+endclass
+
+// TRACE BASIC
+class gz_test_trace_basic extends gz_test_trace_base;
+  function new(virtual gz_bus_if vif);
+    super.new("trace_basic", vif, 400_000);
+  endfunction
+
+  virtual task body();
+    gz_stim_random fresh;
+    gz_stim_proto proto;
+    bit [31:0] drops;
+    bit [31:0] wrptr;
+    bit [31:0] status;
+    longint start_edge;
+
+    configure();
+    axi.aw_stall_pct = 15;
+    axi.w_stall_pct  = 15;
+    axi.b_delay_max  = 24;
+    env.bus.gap_pct  = 30;
+    enable_writer(48'h0000_8765_4A30, 32'h2A50);
+
+    fresh = new();
+    proto = new(8'h3C);
+    arm();
+    start_edge = vif.edges;
+    push_stim(fresh, 150);
+    push_stim(proto, 300);
+    push_stim(fresh, 100);
+    run_samples();
+    disarm();
+
+    // one read of the whole buffer once the writer is idle
+    begin
+      int polls;
+      polls = 0;
+      do begin
+        cycles(8);
+        read(RegTraceStatus, status);
+      end while (!status[TraceIdle] &&
+      ++polls
+      < PollLimit);
+    end
+    if (status[TraceError] || status[TraceFull])
+      error($sformatf("TRACE_STATUS 0x%08h after the run", status));
+    drain();
+    wrptr = last_wrptr;
+    if (wrptr != 32'(stream.size() * 16) % buffer_size)
+      error($sformatf("TRACE_WRPTR 0x%0h after %0d records", wrptr, stream.size()));
+    read_drops(drops);
+    account_events(stream, 0, drops, "run");
+    figure($sformatf("cycles from ARM to idle %0d", vif.edges - start_edge));
+    finish_trace();
+  endtask
+endclass
+
+// TRACE WRAP
+class gz_test_trace_wrap extends gz_test_trace_base;
+  function new(virtual gz_bus_if vif);
+    super.new("trace_wrap", vif, 600_000);
+  endfunction
+
+  virtual task body();
+    gz_stim_random fresh;
+    bit [31:0] drops;
+
+    configure();
+    axi.aw_stall_pct = 10;
+    axi.w_stall_pct  = 10;
+    axi.b_delay_max  = 8;
+    enable_writer(48'h0000_0004_0FA0, 32'h330);  // crosses the 4 KB boundary at 0x41000
+
+    fresh = new();
+    arm();
+    push_stim(fresh, 2000);
+    reader_stop = 1'b0;
+    fork
+      begin
+        run_samples();
+        reader_stop = 1'b1;
+      end
+      reader(40, 200, 8);
+    join
+    disarm();
+    wait_trace_idle();
+
+    read_drops(drops);
+    if (full_seen == 0) error("TRACE_STATUS.full never seen");
+    if (drops == 0) error("no event record was dropped, so the wrap case was not reached");
+    account_events(stream, 0, drops, "run");
+    figure($sformatf(
+           "polls with TRACE_STATUS.full %0d, buffer wraps %0d",
+           full_seen,
+           stream.size() * 16 / int'(buffer_size)
+           ));
+    finish_trace();
+  endtask
+endclass
+
+// TRACE ERROR ON A MIDDLE BURST
+class gz_test_trace_error_mid extends gz_test_trace_base;
+  function new(virtual gz_bus_if vif);
+    super.new("trace_error_mid", vif, 600_000);
+  endfunction
+
+  virtual task body();
+    gz_stim_random fresh;
+    bit [31:0] drops;
+    bit [31:0] status;
+    bit [31:0] wrptr;
+    bit [31:0] lost;
+    bit [31:0] irq;
+    bit [1:0] resp;
+    int failed;
+    int first_new;
+    longint error_edge;
+    int irq_latency;
+    bit [127:0] records[$];
+    bit done;
+
+    configure();
+    write(RegIrqEnable, 32'd1 << IrqTraceErr);
+    axi.aw_stall_pct = 20;
+    axi.w_stall_pct = 20;
+    axi.b_delay_max = 30;
+    axi.hold_all = 1'b1;
+    enable_writer(48'h0000_1000_0F00, 32'h8000);
+
+    fresh = new();
+    arm();
+    push_stim(fresh, 3000);
+    done = 1'b0;
+    fork
+      begin
+        run_samples();
+        done = 1'b1;
+      end
+    join_none
+
+    // four bursts held, the second or third fails, the rest answer in any order
+    wait_data_complete(4);
+    failed = $urandom_range(2, 1);
+    resp = $urandom_range(1) ? 2'b10 : 2'b11;
+    axi.forced_resp[failed] = resp;
+    axi.release_all();
+    wait_error_response(error_edge);
+    irq_latency = 0;
+    while (vif.irq !== 1'b1 && irq_latency < 64) begin
+      cycles(1);
+      irq_latency++;
+    end
+    if (vif.irq !== 1'b1) error("irq_o not raised after the error response");
+    else
+      figure($sformatf(
+             "irq_o seen high %0d edges after the error response",
+             vif.edges - axi.bursts[axi.first_failed[0]].b_edge
+             ));
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b1);
+
+    read(RegTraceStatus, status);
+    if (!status[TraceError] || status[3:2] != resp)
+      error($sformatf("TRACE_STATUS 0x%08h, expected error with response %0d", status, resp));
+    read(RegIrqStatus, irq);
+    if (!irq[IrqTraceErr]) error($sformatf("IRQ_STATUS 0x%08h without trace_err", irq));
+
+    // every old response back, then nothing issued until the clear
+    while (!axi.old_done()) cycles(1);
+    cycles(200);
+    read_wrptr(wrptr);
+    if (wrptr != 32'(axi.bursts[axi.first_failed[0]].addr - buffer_base))
+      error($sformatf(
+            "TRACE_WRPTR 0x%0h, expected 0x%0h at the end of the last OKAY burst",
+            wrptr,
+            axi.bursts[axi.first_failed[0]].addr - buffer_base
+            ));
+    read(RegTraceLost, lost);
+    if (lost != 32'(lost_beats()))
+      error($sformatf(
+            "TRACE_LOST %0d, expected %0d records of bursts %0d to %0d",
+            lost,
+            lost_beats(),
+            axi.first_failed[0],
+            axi.old_limit - 1
+            ));
+    write(RegIrqStatus, 32'd1 << IrqTraceErr);
+    command(CmdTraceErrClr);
+    axi.note_error_cleared();
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b0);
+
+    // the restart takes the address of the failed burst
+    first_new = axi.old_limit;
+    begin
+      int waited;
+      waited = 0;
+      while (axi.bursts.size() <= first_new && waited++ < 2000) cycles(1);
+    end
+    if (axi.bursts.size() <= first_new) error("no burst after TRACE_ERR_CLR");
+    else if (axi.bursts[first_new].addr != axi.bursts[axi.first_failed[0]].addr)
+      error($sformatf(
+            "restart at 0x%012h, expected 0x%012h",
+            axi.bursts[first_new].addr,
+            axi.bursts[axi.first_failed[0]].addr
+            ));
+
+    while (!done) cycles(10);
+    disarm();
+    wait_trace_idle();
+    read(RegTraceStatus, status);
+    if (status[TraceError]) error($sformatf("TRACE_STATUS 0x%08h: error after the clear", status));
+    read_drops(drops);
+    accounted_stream(int'(axi.bursts[axi.first_failed[0]].addr - buffer_base), records);
+    account_events(records, lost_beats(), drops, "run");
+    finish_trace();
+  endtask
+endclass
+
+// OUT-OF-ORDER RESUME
+class gz_test_trace_err_resume extends gz_test_trace_base;
+  function new(virtual gz_bus_if vif);
+    super.new("trace_err_resume", vif, 600_000);
+  endfunction
+
+  virtual task body();
+    gz_stim_random fresh;
+    bit [31:0] drops;
+    bit [31:0] status;
+    bit [31:0] lost;
+    longint error_edge;
+    longint last_old_edge;
+    int order[3];
+    bit [127:0] records[$];
+    bit [3:0] ids_seen;
+    bit done;
+
+    configure();
+    axi.aw_stall_pct = 10;
+    axi.w_stall_pct = 10;
+    axi.hold_all = 1'b1;
+    axi.late_apply = 1'b1;
+    enable_writer(48'h0000_3000_0A40, 32'h6000);
+
+    fresh = new();
+    arm();
+    push_stim(fresh, 3000);
+    done = 1'b0;
+    fork
+      begin
+        run_samples();
+        done = 1'b1;
+      end
+    join_none
+
+    wait_data_complete(4);
+    ids_seen = '0;
+    for (int i = 0; i < 4; i++) ids_seen[axi.bursts[i].id[1:0]] = 1'b1;
+    if (ids_seen != 4'hF) error("the four outstanding bursts do not use four IDs");
+
+    // the first burst fails; software clears at once with three old bursts out
+    axi.forced_resp[0] = 2'b10;
+    axi.hold_all = 1'b0;
+    axi.release_seq(0);
+    wait_error_response(error_edge);
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b1);
+    command(CmdTraceErrClr);
+    axi.note_error_cleared();
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b0);
+
+    // old responses come back late and out of order, their data lands with them
+    cycles(300);
+    order = '{3, 1, 2};
+    foreach (order[i]) begin
+      axi.release_seq(order[i]);
+      while (axi.bursts[order[i]].b_edge < 0) cycles(1);
+      cycles($urandom_range(60, 20));
+    end
+    last_old_edge = axi.bursts[2].b_edge;
+
+    begin
+      int waited;
+      waited = 0;
+      while (axi.bursts.size() <= 4 && waited++ < 2000) cycles(1);
+    end
+    if (axi.bursts.size() <= 4) error("no burst after the old responses");
+    else begin
+      if (axi.bursts[4].addr != axi.bursts[0].addr)
+        error($sformatf(
+              "restart at 0x%012h, expected 0x%012h", axi.bursts[4].addr, axi.bursts[0].addr));
+      figure($sformatf(
+             "cycles from the last old response to the restart %0d",
+             axi.bursts[4].aw_edge - last_old_edge
+             ));
+    end
+
+    while (!done) cycles(10);
+    disarm();
+    wait_trace_idle();
+    read(RegTraceLost, lost);
+    if (lost != 32'(lost_beats()))
+      error($sformatf("TRACE_LOST %0d, expected %0d", lost, lost_beats()));
+    read(RegTraceStatus, status);
+    if (status[TraceError]) error($sformatf("TRACE_STATUS 0x%08h: error after the clear", status));
+    read_drops(drops);
+    accounted_stream(int'(axi.bursts[0].addr - buffer_base), records);
+    account_events(records, lost_beats(), drops, "run");
+    finish_trace();
+  endtask
+endclass
+
+// SWEEP OF ONE TABLE AFTER DISARM
+class gz_test_sweep extends gz_test_trace_base;
+  int table_id;
+
+  function new(virtual gz_bus_if vif, string test_name, int table_id);
+    super.new(test_name, vif, 800_000);
+    this.table_id = table_id;
+  endfunction
+
+  virtual task body();
+    gz_stim_random fresh;
+    gz_stim_proto proto;
+    gz_stim_chatter chatter;
+    bit [31:0] drops;
+    bit [31:0] irq;
+
+    configure();
+    axi.aw_stall_pct = 10;
+    axi.w_stall_pct  = 10;
+    axi.b_delay_max  = 12;
+    enable_writer(48'h0000_2000_0770, 32'h1F40);
+
+    fresh   = new();
+    proto   = new(8'h77);
+    chatter = new(3, 40);
+    arm();
+    push_stim(fresh, 600);
+    push_stim(proto, 600);
+    push_stim(chatter, 400);
+    reader_stop = 1'b0;
+    fork
+      begin
+        run_samples();
+        reader_stop = 1'b1;
+      end
+      reader(20, 80, 64);
+    join
+    disarm();
+    wait_trace_idle();
+    read_drops(drops);
+    account_events(stream, 0, drops, "fill");
+
+    sweep_exact(table_id, "sweep after DISARM");
+    read(RegIrqStatus, irq);
+    if (!irq[IrqSweepDone]) error($sformatf("IRQ_STATUS 0x%08h without sweep_done", irq));
+    finish_trace();
+  endtask
+endclass
+
+// SWEEP WHILE ARMED
+class gz_test_sweep_live extends gz_test_trace_base;
+  localparam int WriterMargin = 1024;
+
+  function new(virtual gz_bus_if vif);
+    super.new("sweep_live", vif, 1_500_000);
+  endfunction
+
+  virtual task body();
+    gz_stim_random fresh;
+    gz_stim_chatter chatter;
+    bit [31:0] drops;
+    bit [31:0] status;
+    bit [127:0] states[$];
+    bit [127:0] trans[$];
+    int state_cycles;
+    int trans_cycles;
+    bit done;
+    bit [63:0] run_vec;
+
+    configure();
+    axi.aw_stall_pct = 5;
+    axi.w_stall_pct  = 5;
+    enable_writer(48'h0000_4000_0130, 32'h4000);
+
+    // tables half full, then A B A B chatter with long runs while two sweeps run
+    fresh   = new();
+    chatter = new(2, 0);
+    arm();
+    push_stim(fresh, 500);
+    for (int i = 0; i < 6; i++) begin
+      push_stim(chatter, 2000);
+      run_vec = random64();
+      for (int j = 0; j < 1500; j++) push_vec(run_vec);
+    end
+    done = 1'b0;
+    fork
+      begin
+        run_samples();
+        done = 1'b1;
+      end
+    join_none
+    cycles(800);
+
+    start_sweep(TableState);
+    wait_sweep(state_cycles, status);
+    if (!status[SweepDone]) error($sformatf("live state sweep: SWEEP_STATUS 0x%08h", status));
+    start_sweep(TableTrans);
+    wait_sweep(trans_cycles, status);
+    if (!status[SweepDone]) error($sformatf("live transition sweep: SWEEP_STATUS 0x%08h", status));
+    if (done) error("traffic ended before the live sweeps did");
+    while (!done) begin
+      cycles(50);
+      drain();
+    end
+    disarm();
+    wait_trace_idle();
+
+    split(stream, TypeState, states);
+    split(stream, TypeTrans, trans);
+    tracer.check_live_sweep(TableState, states, "live state sweep");
+    tracer.check_live_sweep(TableTrans, trans, "live transition sweep");
+    check_bound("state", state_cycles, (DictEntries + 1) * TblReadBound + WriterMargin);
+    check_bound("transition", trans_cycles, TransEntries * TblReadBound + WriterMargin);
+    read_drops(drops);
+    account_events(stream, 0, drops, "run");
+
+    sweep_exact(TableState, "state sweep after DISARM");
+    sweep_exact(TableTrans, "transition sweep after DISARM");
+    finish_trace();
+  endtask
+
+  function void check_bound(string what, int taken_cycles, int bound);
+    figure($sformatf("live %s sweep cycles %0d, bound %0d", what, taken_cycles, bound));
+    if (taken_cycles > bound)
+      error($sformatf("live %s sweep took %0d cycles, above %0d", what, taken_cycles, bound));
+  endfunction
+endclass
+
+// SWEEP CANCEL
+class gz_test_sweep_cancel extends gz_test_trace_base;
+  function new(virtual gz_bus_if vif);
+    super.new("sweep_cancel", vif, 800_000);
+  endfunction
+
+  virtual task body();
+    gz_stim_random fresh;
+    bit [31:0] drops;
+    bit [31:0] status;
+    bit [31:0] wrptr;
+    bit [127:0] trans[$];
+    bit [127:0] expected[$];
+    longint cancel_edge;
+    int after_cancel;
+    int bursts;
+    int taken_cycles;
+
+    configure();
+    axi.aw_stall_pct = 10;
+    axi.w_stall_pct  = 10;
+    enable_writer(48'h0000_5000_0E80, 32'h4000);
+
+    fresh = new();
+    arm();
+    push_stim(fresh, 1500);
+    reader_stop = 1'b0;
+    fork
+      begin
+        run_samples();
+        reader_stop = 1'b1;
+      end
+      reader(20, 60, 64);
+    join
+    disarm();
+    wait_trace_idle();
+    read_drops(drops);
+    account_events(stream, 0, drops, "fill");
+
+    // cancel once the first sweep records have landed
+    stream.delete();
+    start_sweep(TableTrans);
+    begin
+      int waited;
+      waited = 0;
+      while (axi.beats_accepted == 0 || tracer.landings.size() == 0 ||
+             tracer.landings[tracer.landings.size()-1].record[127:124] != 4'(TypeTrans)) begin
+        cycles(1);
+        if (++waited > 5000) break;
+      end
+    end
+    cycles($urandom_range(40, 5));
+    cancel_edge = vif.edges;
+    command(CmdSweepCancel);
+    wait_sweep(taken_cycles, status);
+    if (!status[SweepCancelled])
+      error($sformatf("SWEEP_STATUS 0x%08h after SWEEP_CANCEL, cancelled not set", status));
+    wait_trace_idle();
+
+    after_cancel = 0;
+    foreach (tracer.landings[i])
+      if (tracer.landings[i].at_edge > cancel_edge &&
+        tracer.landings[i].record[127:124] == 4'(TypeTrans))
+        after_cancel++;
+    split(stream, TypeTrans, trans);
+    tracer.exp_sweep(TableTrans, expected);
+    tracer.compare_sweep(TableTrans, trans, 1'b1, "cancelled sweep");
+    if (trans.size() >= expected.size())
+      error($sformatf("cancelled sweep wrote all %0d records", trans.size()));
+    figure($sformatf(
+           "sweep records landed after SWEEP_CANCEL %0d of %0d written", after_cancel, trans.size()
+           ));
+
+    // nothing more after the cancel, and a full sweep afterwards
+    bursts = axi.bursts.size();
+    cycles(1000);
+    read_wrptr(wrptr);
+    if (axi.bursts.size() != bursts || wrptr != sw_rdptr)
+      error($sformatf(
+            "writing went on after the cancelled sweep was idle: %0d bursts",
+            axi.bursts.size() - bursts
+            ));
+    sweep_exact(TableTrans, "sweep after cancel");
+    finish_trace();
+  endtask
+endclass
+
+// RESET WITH THE AXI SIDE BUSY
+class gz_test_reset_axi extends gz_test_trace_base;
+  function new(virtual gz_bus_if vif);
+    super.new("reset_axi", vif, 600_000);
+  endfunction
+
+  // Waits until an error response has been seen in this phase and a burst is out (with
+  // part of its data accepted when mid_data is set). Errors are cleared as software would.
+  task wait_reset_point(string what, bit mid_data);
+    int waited;
+    int errors_before;
+    errors_before = axi.responses_error;
+    waited = 0;
+    forever begin
+      if (axi.responses_error > errors_before &&
+          (mid_data ? (axi.w_queue.size() != 0 && axi.w_queue[0].data.size() != 0) :
+           axi.outstanding() != 0))
+        break;
+      if (axi.stopped && !axi.error_cleared && axi.old_done()) begin
+        model.note_busy(model.tbl_busy, model.sweep_busy, 1'b1);
+        command(CmdTraceErrClr);
+        axi.note_error_cleared();
+        model.note_busy(model.tbl_busy, model.sweep_busy, 1'b0);
+      end
+      cycles(1);
+      if (++waited > 40_000) begin
+        error($sformatf("%s: no error response followed by a burst in flight", what));
+        break;
+      end
+    end
+  endtask
+
+  // Reset, then an APB write and a sample in the first cycle after the end of reset.
+  task reset_now(string what);
+    bit [31:0] data;
+    bit slverr;
+    int waits;
+    longint release_edge;
+    longint done_edge;
+    bit [31:0] value;
+
+    env.bus.enable = 1'b0;
+    env.bus.queue.delete();
+    vif.dbg_valid = 1'b0;
+    vif.rst_n = 1'b0;
+    tracer.stop();
+    stream.delete();
+    reader_stop = 1'b1;
+    cycles($urandom_range(6, 2));
+    if (axi.bursts.size() != 0 || axi.b_current != null)
+      error($sformatf("%s: the AXI model kept bursts through reset", what));
+
+    vif.rst_n = 1'b1;
+    release_edge = vif.edges;
+    fork
+      begin
+        env.apb.transfer(1'b1, RegIrqEnable, 32'h0000_1234, 4'hF, data, slverr, waits);
+        done_edge = vif.edges;
+      end
+      begin
+        env.apb.drive_point();
+        env.apb.drive_point();
+        vif.dbg_valid = 1'b1;
+        vif.dbg_data  = {8{$urandom()}};
+        env.apb.drive_point();
+        vif.dbg_valid = 1'b0;
+      end
+    join
+    if (done_edge != release_edge + 3)
+      error($sformatf(
+            "%s: APB write completed at edge %0d, expected %0d", what, done_edge, release_edge + 3
+            ));
+    if (slverr) error($sformatf("%s: APB write after reset has pslverr", what));
+    env.bus.enable = 1'b1;
+    arms = 0;
+    model.note_busy(1'b0, 1'b0, 1'b0);
+
+    read_check(RegIrqEnable);
+    read_check(RegUnarmedLo);
+    read(RegTraceStatus, value);
+    if (value != 32'h1) error($sformatf("%s: TRACE_STATUS 0x%08h after reset", what, value));
+    read(RegTraceWrptr, value);
+    if (value != 0) error($sformatf("%s: TRACE_WRPTR 0x%08h after reset", what, value));
+    read(RegTraceLost, value);
+    if (value != 0) error($sformatf("%s: TRACE_LOST 0x%08h after reset", what, value));
+    read(RegSweepStatus, value);
+    if (value != 0) error($sformatf("%s: SWEEP_STATUS 0x%08h after reset", what, value));
+    cycles(50);  // the AXI model flags any valid before the writer is enabled
+  endtask
+
+  virtual task body();
+    gz_stim_random fresh;
+    bit [31:0] drops;
+    bit [31:0] value;
+
+    // reset in the middle of a burst, with errors under backpressure
+    configure();
+    axi.aw_stall_pct = 40;
+    axi.w_stall_pct = 40;
+    axi.b_delay_max = 20;
+    axi.error_pct = 30;
+    enable_writer(48'h0000_6000_0FD0, 32'h2000);
+    fresh = new();
+    arm();
+    push_stim(fresh, 2000);
+    cycles(100);
+    wait_reset_point("trace", 1'b1);
+    reset_now("reset during a burst");
+
+    // reset in the middle of a sweep
+    configure();
+    axi.error_pct = 0;
+    enable_writer(48'h0000_6000_0FD0, 32'h2000);
+    arm();
+    push_stim(fresh, 600);
+    reader_stop = 1'b0;
+    fork
+      begin
+        run_samples();
+        reader_stop = 1'b1;
+      end
+      reader(10, 40, 64);
+    join
+    disarm();
+    wait_trace_idle();
+    tracer.flush_events();
+    axi.error_pct = 30;
+    stream.delete();
+    start_sweep(TableTrans);
+    cycles($urandom_range(80, 30));
+    wait_reset_point("sweep", 1'b0);
+    read(RegSweepStatus, value);
+    if (!value[SweepBusy])
+      error($sformatf("SWEEP_STATUS 0x%08h: sweep over before the reset", value));
+    reset_now("reset during a sweep");
+
+    // normal operation afterwards
+    axi.aw_stall_pct = 10;
+    axi.w_stall_pct = 10;
+    axi.error_pct = 0;
+    configure();
+    enable_writer(48'h0000_6000_0FD0, 32'h2000);
+    arm();
+    push_stim(fresh, 300);
+    reader_stop = 1'b0;
+    fork
+      begin
+        run_samples();
+        reader_stop = 1'b1;
+      end
+      reader(10, 40, 64);
+    join
+    disarm();
+    wait_trace_idle();
+    read_drops(drops);
+    account_events(stream, 0, drops, "after reset");
+    sweep_exact(TableState, "state sweep after reset");
+    finish_trace();
+  endtask
+endclass
