@@ -142,6 +142,32 @@ module gz_ela
   logic              trig_idle;
   logic              txn_idle;
 
+  // READ PORTS, SWEEP AND EVENT READERS
+  logic                 unit_state_req;
+  logic [IdW-1:0]       unit_state_index;
+  logic                 unit_state_ack;
+  logic                 unit_trans_req;
+  logic [TransIdxW-1:0] unit_trans_index;
+  logic                 unit_trans_ack;
+  logic                 unit_dir_req;
+  logic [DirIdxW-1:0]   unit_dir_index;
+  logic                 unit_dir_ack;
+  logic                 unit_chunk_req;
+  logic [ChunkW-1:0]    unit_chunk_index;
+  logic                 unit_chunk_ack;
+  logic                 swp_valid;
+  logic                 swp_ready;
+  logic [RecW-1:0]      swp_data;
+  logic                 sweep_busy;
+  logic                 sweep_done;
+  logic                 sweep_cancelled;
+  logic [31:0]          sweep_records;
+
+  logic regs_evt_pop;
+  logic trace_evt_pop;
+  logic pop_by_trace_q;
+  logic regs_evt_data_valid;
+
   gz_regs u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -338,26 +364,6 @@ module gz_ela
   );
 
   // SWEEP AND READ PORTS
-  logic                 unit_state_req;
-  logic [IdW-1:0]       unit_state_index;
-  logic                 unit_state_ack;
-  logic                 unit_trans_req;
-  logic [TransIdxW-1:0] unit_trans_index;
-  logic                 unit_trans_ack;
-  logic                 unit_dir_req;
-  logic [DirIdxW-1:0]   unit_dir_index;
-  logic                 unit_dir_ack;
-  logic                 unit_chunk_req;
-  logic [ChunkW-1:0]    unit_chunk_index;
-  logic                 unit_chunk_ack;
-  logic                 swp_valid;
-  logic                 swp_ready;
-  logic [RecW-1:0]      swp_data;
-  logic                 sweep_busy;
-  logic                 sweep_done;
-  logic                 sweep_cancelled;
-  logic [31:0]          sweep_records;
-
   gz_sweep u_sweep (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -403,11 +409,6 @@ module gz_ela
 
   // EVENT FIFO READERS
   // The register file pops only while the trace writer is disabled; the pop owner steers the data.
-  logic regs_evt_pop;
-  logic trace_evt_pop;
-  logic pop_by_trace_q;
-  logic regs_evt_data_valid;
-
   assign evt_pop = regs_evt_pop || trace_evt_pop;
   assign regs_evt_data_valid = evt_data_valid && !pop_by_trace_q;
 
