@@ -325,7 +325,7 @@ module gz_match_dir
       .NumBanks(NumBanks),
       .NumWays (NumWays)
   ) u_choose (
-      .occ_i (occ_q | covered),
+      .occupied_i(occ_q | covered),
       .full_o(set_full),
       .bank_o(new_bank),
       .way_o (new_way)

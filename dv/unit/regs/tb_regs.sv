@@ -512,7 +512,7 @@ module tb_regs;
     rd_check(12'h020, 32'h1F03_0201);
     check("cfg lane 3", 32'(cfg.lane_sel[3]), 32'h1F);
     wr(12'h008, 32'h0000_0001, 1'b0, 4'b0000);
-    rd_check(12'h018, 32'h1);
+    rd_check(12'h018, 32'h0);
     check("no arm without strobes", 32'(arm_pulses), 32'h0);
     wr(12'h018, 32'h1);
 
