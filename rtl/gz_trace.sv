@@ -143,12 +143,35 @@ module gz_trace
   assign beats_end = to_end_bytes >> 4;
   assign beats_page = to_page_bytes[12:4];
 
+  // The burst limit is registered, one cycle behind the offset. The offset never moves
+  // in the cycle before an issue: an issue is followed by a cycle of awvalid, and a
+  // rewind or restart blocks the next cycle through off_moved_q.
+  logic [LenW-1:0] limit_d;
+  logic [LenW-1:0] limit_q;
+  logic            end_in_reach_d;
+  logic            end_in_reach_q;
+  logic            off_moved_q;
+
   always_comb begin
-    beats_limit = LenW'(MaxBurst);
-    if (beats_space < 32'(beats_limit)) beats_limit = LenW'(beats_space);
-    if (beats_end < 32'(beats_limit)) beats_limit = LenW'(beats_end);
-    if (32'(beats_page) < 32'(beats_limit)) beats_limit = LenW'(beats_page);
+    limit_d = LenW'(MaxBurst);
+    if (beats_space < 32'(limit_d)) limit_d = LenW'(beats_space);
+    if (beats_end < 32'(limit_d)) limit_d = LenW'(beats_end);
+    if (32'(beats_page) < 32'(limit_d)) limit_d = LenW'(beats_page);
   end
+
+  assign end_in_reach_d = (beats_end <= 32'(MaxBurst));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '0;
+      end_in_reach_q <= 1'b0;
+    end else begin
+      limit_q <= limit_d;
+      end_in_reach_q <= end_in_reach_d && (LenW'(beats_end) == limit_d);
+    end
+  end
+
+  assign beats_limit = limit_q;
 
   assign unread_raw = {1'b0, wrptr_q} - {1'b0, cfg_i.rdptr};
   assign unread_bytes = unread_raw[32] ? (unread_raw[31:0] + cfg_i.size) : unread_raw[31:0];
@@ -226,7 +249,7 @@ module gz_trace
   // BURST FORMATION
   // A burst goes out once 8 beats wait or the oldest waiting beat has waited FlushWait cycles.
   assign stopped = error_q || failing_q || rewind_valid_q || |(slot_valid_q & slot_err_q);
-  assign issue = !aw_pending_q && !stopped && !restart && (outstanding_q < (SlotW + 1)'(Slots)) &&
+  assign issue = !aw_pending_q && !stopped && !restart && !off_moved_q && (outstanding_q < (SlotW + 1)'(Slots)) &&
                  (unassigned_q != '0) && (beats_limit != '0) &&
                  ((unassigned_q >= BufCntW'(IssueBeats)) || (wait_q >= 4'(FlushWait)) ||
                   (BufCntW'(beats_limit) <= unassigned_q));
@@ -247,7 +270,10 @@ module gz_trace
       aw_burst_q <= '0;
       aw_slot_q <= '0;
       next_off_q <= '0;
+      off_moved_q <= 1'b0;
     end else begin
+      off_moved_q <= (rewind_valid_q && !error_q && outstanding_q == '0 && w_bursts_q == '0) ||
+                     restart;
       unassigned_q <= unassigned_d;
       if (unassigned_d == '0 || issue) begin
         wait_q <= '0;
@@ -259,8 +285,8 @@ module gz_trace
         aw_pending_q <= 1'b1;
         aw_burst_q <= '{offset: next_off_q, beats: issue_beats};
         aw_slot_q <= tail_q;
-        next_off_q <= (next_off_q + 32'(issue_beats) * BeatBytes == cfg_i.size) ? '0 :
-                      next_off_q + 32'(issue_beats) * BeatBytes;
+        next_off_q <= (end_in_reach_q && issue_beats == beats_limit) ? '0 :
+                      next_off_q + {23'd0, issue_beats, 4'h0};
       end else if (awvalid_o && awready_i) begin
         aw_pending_q <= 1'b0;
       end
