@@ -1196,7 +1196,8 @@ wait states: ``pready_o`` is high whenever the block is out of reset.
      - SAMPLES_LO, _HI
      - RO
      - 0
-     - samples taken
+     - samples taken, counted one cycle after the sampling edge (UNARMED
+       likewise)
    * - 0x108, 0x10C
      - UNARMED_LO, _HI
      - RO
