@@ -635,7 +635,7 @@ module gz_regs
       trace_wmark_q <= 32'h0000_0800;
       sweep_table_q <= TBL_STATE;
     end else if (wr_ok) begin
-      unique case (addr)
+      case (addr)
         RegIrqEnable:
         irq_enable_q <= NumIrq'(strobe_merge(WordW'(irq_enable_q), pwdata_i, strb_mask));
         RegLaneSelLo: begin

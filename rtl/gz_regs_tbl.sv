@@ -68,7 +68,7 @@ module gz_regs_tbl
 
   // INDEX CHECK
   always_comb begin
-    unique case (table_i)
+    case (table_i)
       TBL_STATE: in_range = index_i <= StateLast || index_i == TblIndexW'(OverflowId);
       TBL_TRANS: in_range = index_i <= TransLast;
       TBL_DIR:   in_range = index_i <= DirLast;
@@ -116,7 +116,7 @@ module gz_regs_tbl
   // An invalid entry reads as zero in every word.
   always_comb begin
     entry_words = '0;
-    unique case (rd_table_q)
+    case (rd_table_q)
       TBL_STATE: if (state_rd_data_i.valid) begin
         entry_words[0] = state_rd_data_i.vec[31:0];
         entry_words[1] = state_rd_data_i.vec[63:32];
@@ -177,7 +177,7 @@ module gz_regs_tbl
       done_q <= 1'b1;
     end else if (pre_done_i) begin
       done_q <= 1'b1;
-      unique case (pre_status_i)
+      case (pre_status_i)
         PRE_DICT_FULL: begin
           error_q <= 1'b1;
           code_q  <= CodeDictFull;

@@ -166,7 +166,7 @@ module gz_sweep
   always_comb begin
     entry_valid = 1'b0;
     entry_rec = '0;
-    unique case (sel_q)
+    case (sel_q)
       TBL_STATE: begin
         entry_valid = state_data_i.valid;
         entry_rec = {REC_STATE, index_q[IdW-1:0], state_data_i.count, 1'b0, state_data_i.vec};
@@ -195,7 +195,7 @@ module gz_sweep
   logic last_index;
 
   always_comb begin
-    unique case (sel_q)
+    case (sel_q)
       TBL_STATE: last_index = (index_q[IdW-1:0] == OverflowId);
       TBL_TRANS: last_index = (index_q[TransIdxW-1:0] == TransLast);
       default:   last_index = (index_q[DirIdxW-1:0] == DirLast);
@@ -227,7 +227,7 @@ module gz_sweep
         cancel_q <= 1'b1;
       end
 
-      unique case (state_q)
+      case (state_q)
         SwIdle: begin
           if (start_i) begin
             state_q <= SwRead;
