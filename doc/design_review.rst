@@ -6,9 +6,9 @@ and who had only the requirements and the plan. They worked concrete cases
 through it and recomputed its budgets. A second review of the plan added the
 cases C1 to C5. Each finding below held for the plan as it was then. The
 table gives the failing case, its severity, the fix now in the design (or the
-reason for none) and the test or run that covers it. A test marked "not
-built" covers a part that does not exist in the RTL yet; its rule is in the
-specification and the case is in the test plan.
+reason for none) and the test that covers it, named as in
+``dv/tests/tests.txt``. Each test also runs in the simulator under the same
+name with ``_sim`` added.
 
 .. list-table::
    :header-rows: 1
@@ -28,13 +28,13 @@ specification and the case is in the test plan.
      - Every d-left table has a fully associative stash searched in the same
        cycle: 32 entries for transitions, 16 for the dictionary and the
        directory.
-     - ``fill`` (top level, several seeds, prints both figures)
+     - ``top_fill_s1`` to ``top_fill_s4`` (prints both figures)
    * - R2
      - With 8-token chunks and a chunk-aligned head the pool holds only 1,024
        short transactions while directory ways sit empty.
      - serious
      - 4-token chunks, 2,048 of them, with 11-bit heads and links.
-     - ``match_unit_pool2048`` (not built at the top level)
+     - ``top_txn_pool2048``, ``match_fill_s1``
    * - R3
      - A new transaction X, a short idle gap, then X again: the second close
        reads the directory row before the first store writes it, so X is
@@ -42,7 +42,7 @@ specification and the case is in the test plan.
      - serious
      - A reservation CAM keeps each entry until its row write is older than
        the lookup pipeline, and closes in flight compare with each other.
-     - ``match_unit_gaps`` (not built at the top level)
+     - ``top_txn_gap``, ``match_repeat_s1``
    * - R4
      - With a narrow signature, X and Y collide. Y fails its compare against
        X and is stored, and later Y closes can be stored again. A trigger
@@ -52,14 +52,15 @@ specification and the case is in the test plan.
        compares against every entry with it, storing only if all fail. The
        late store writes a flagged record and raises the interrupt, never
        ``trig_o``.
-     - ``match_unit_collide`` (not built at the top level)
+     - ``top_txn_collide`` (narrow signature), ``match_collide_s1``
    * - R5
      - P A A A Q with A to A unable to insert: the overflow counter adds the
        run length instead of the self-loop occurrences, so counts plus
        overflow exceed samples minus one.
      - serious
      - A failed self-loop adds one per run-start and continuation sample.
-     - ``corner`` (failed self-loops after the table fills), ``trans_unit``
+     - ``top_corner`` (failed self-loops after the table fills),
+       ``trans_unit_fill``
    * - R6
      - Dictionary full, samples K U U V W K K with U, V, W unknown: runs
        classified by vector make (O, O) both a self-loop and a change key,
@@ -68,22 +69,25 @@ specification and the case is in the test plan.
      - Runs are defined on state IDs; a change key never has equal IDs
        (asserted); a pending write-back retires when any count write hits
        its index.
-     - ``corner`` (dictionary full, unknown states mixed with repeats)
+     - ``top_corner`` (dictionary full, unknown states mixed with
+       repeats)
    * - R7
      - A runaway cut inside a symbol leaves no signature snapshot that
        matches the stored tokens, and a failed partial block match can
        release up to 15 symbols at once.
      - serious
-     - The cut falls on the last symbol boundary at or before 256 tokens;
-       the signature keeps one snapshot per symbol across the window.
-     - ``comp_unit_runaway`` (not built at the top level)
+     - The cut falls on the last symbol boundary at or before 256 tokens.
+       The compressor decides the cut before it commits each symbol, so the
+       signature register at the cut covers exactly the stored symbols and
+       no per-symbol snapshots are needed.
+     - ``top_txn_runaway``, ``comp_directed``
    * - R8
      - Reset during a burst with the interconnect not reset: stale responses
        underflow the outstanding count or set a false error.
      - serious
      - The specification requires the AXI subordinate to be reset with the
        block; DISARM and the trace-idle bit give a graceful stop.
-     - not built (trace writer)
+     - ``top_reset_axi_s1``, ``top_reset_axi_s2``
    * - R9
      - Bursts k to k+2 outstanding and B(k) is SLVERR: software reads stale
        data or later records vanish uncounted.
@@ -91,7 +95,7 @@ specification and the case is in the test plan.
      - The visible write pointer advances only across contiguous OKAY
        bursts; later outstanding bursts count as failed and lost; the
        address rewinds to the first failed burst.
-     - not built (trace writer)
+     - ``top_trace_error_mid_s1``, ``top_trace_error_mid_s2``
    * - R10
      - A B A B chatter makes every sample a change, so a sweep or table read
        started during it never advances; sweep reads also missed live run
@@ -99,31 +103,32 @@ specification and the case is in the test plan.
      - minor
      - Reads and sweeps use a second copy of the per-sample key and count
        memories, and forward live counts (see C2).
-     - ``reads_chatter``
+     - ``top_reads_chatter``, ``top_sweep_live_s1``
    * - R11
      - The 8-bit directory length field cannot hold 256.
      - minor
      - The field stores length minus one.
-     - ``comp_unit_runaway`` and ``match_unit`` (not built at the top level)
+     - ``top_txn_runaway`` (a runaway of exactly 256 tokens)
    * - R12
      - A late collision record and a sample record reach the one-port event
        FIFO in the same cycle.
      - minor
      - A holding register takes the late record; the sample record is
        written first.
-     - ``trig_unit`` (holding register against records every cycle)
+     - ``trig_unit`` (holding register against sample records every
+       cycle)
    * - R13
      - I B B with C = 2: B is learned on its second sample and closes a
        transaction with no symbols.
      - minor
      - Empty transactions are discarded and counted.
-     - ``comp_unit_c2`` (not built at the top level)
+     - ``top_txn_c2``, ``comp_directed``
    * - R14
      - A directory row in one-port memory without a write mask: an insert
        from a stale row read wipes a neighbour way.
      - minor
      - One one-port macro per bank and way, so an insert writes one way.
-     - ``match_unit_sameset`` (not built at the top level)
+     - ``top_txn_sameset``, ``match_same_set_s1``
    * - C1
      - Two new transactions close just before DISARM. DRAINING ends once the
        sample pipeline is empty while their stores are still queued, so a
@@ -132,7 +137,7 @@ specification and the case is in the test plan.
      - serious
      - DRAINING (and the way into HALTED) ends only when the idle detector,
        compressor, token ring, job queue and matcher engine are empty.
-     - specification rule; ``drain_txn`` in the test plan (not built)
+     - ``top_txn_drain``
    * - C2
      - A B A B chatter for hours: the dictionary key memories are read on
        every sample, and with probability 15/16 some transition key half is
@@ -142,7 +147,7 @@ specification and the case is in the test plan.
      - A second copy of the per-sample key and count memories, written with
        the first, serves only reads and sweeps, so a read completes within a
        fixed bound in any traffic.
-     - ``reads_chatter``
+     - ``top_reads_chatter``, ``top_sweep_live_s1``
    * - C3
      - After an error, software clears it while older bursts with other IDs
        are still outstanding. New bursts reuse their slots and an old burst
@@ -151,7 +156,7 @@ specification and the case is in the test plan.
      - serious
      - Writing resumes only when the error is cleared and every burst issued
        before the stop has finished its data and returned its response.
-     - specification rule; ``trace_err_resume`` in the test plan (not built)
+     - ``top_trace_err_resume_s1``, ``top_trace_err_resume_s2``
    * - C4
      - A runaway whose 256 tokens equal a stored complete transaction hits
        its signature, queues a compare that fails on the runaway flag and is
@@ -160,8 +165,7 @@ specification and the case is in the test plan.
      - The runaway flag is part of the key in the directory lookup, the
        reservation CAM, the in-flight compare and the engine's repeated
        lookup.
-     - specification rule; ``match_unit_runaway_key`` (not built at the top
-       level)
+     - ``top_txn_runaway_key``
    * - C5
      - An idle and an active vector both fold into the overflow ID: I I I X B
        J gives one symbol (2047, 4) that starts inside the idle gap, so the
@@ -170,5 +174,4 @@ specification and the case is in the test plan.
      - serious
      - For the idle detector and compressor a run also ends where the idle
        match changes; the transition recorder keeps runs on state IDs.
-     - specification rule; ``comp_unit_ovf_idle`` (not built at the top
-       level)
+     - ``top_txn_ovf_idle``
