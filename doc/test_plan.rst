@@ -37,52 +37,89 @@ Top-level tests
 
    * - Test
      - What it shows
-   * - ``smoke``
+   * - ``top_smoke``
      - end-to-end path from the bus to APB readout
-   * - ``random``
+   * - ``top_random_s*``
      - protocol-like traffic with random configuration, gaps, acknowledge
        delays and several arms
-   * - ``chatter_10k``
+   * - ``top_chatter_10k``
      - a state change on every cycle for 10,000 cycles with no count lost
-   * - ``trigger_latency``
+   * - ``top_trigger_latency_s*``
      - the 16-cycle trigger point on every trigger
-   * - ``fill``
+   * - ``top_fill_s*``
      - transition fill at the first insert failure on random keys (R1), and
        the dictionary's figure
-   * - ``corner``
+   * - ``top_corner``
      - a count preloaded below saturation as a change and a self-loop, the
        dictionary filled then unknown states mixed with repeats (R6), failed
        self-loops (R5), forbidden and required preloads, keys crafted to fill
        one set in every bank
-   * - ``reads_chatter``
+   * - ``top_reads_chatter``
      - table reads complete within their bound under A B A B chatter (R10,
        C2)
-   * - ``reset``
+   * - ``top_reset_s*``
      - reset alone in mid-traffic, then an APB access and a sample in the
        first cycle after reset
-   * - ``apb``
+   * - ``top_apb``
      - reset values, PSLVERR cases, strobes, W1C and the LO/HI latch
 
-Cases for parts not built at the top level
-------------------------------------------
+Transaction, trace and sweep tests
+----------------------------------
 
-These are in the plan so the top-level tests grow with the units.
+.. list-table::
+   :header-rows: 1
 
-- ``drain_txn`` (C1): new transactions of 256 and 4 tokens close just before
-  DISARM; STATUS must stay DRAINING until both stores are complete; a CLEAR
-  issued as soon as DISARMED leaves an empty directory, and the next arm sees
-  both as new.
-- ``trace_err_resume`` (C3): four bursts outstanding with different IDs, the
-  first answered SLVERR, the error cleared at once while the others are still
-  outstanding, and the subordinate model applies writes out of issue order;
-  no new burst may be issued before every old response is back.
-- ``txn_runaway_key`` (C4): a 256-token transaction returns to idle, then the
-  same symbols followed by one more; the second must trigger as new and be
-  stored as a runaway entry.
-- ``txn_ovf_idle`` (C5): with the dictionary full, I I I X B J repeated with
-  idle gaps of different lengths stores one transaction; J A X I stores A X.
-- ``txn_back_to_back``, ``txn_runaway``, ``txn_learn_mid``, ``txn_gap``,
-  ``txn_collide``, ``txn_pool2048``, ``txn_drops``, ``txn_sameset``: the
-  transaction cases of R2, R3, R4, R7, R11, R13 and R14 at the top level.
-- ``trace_*`` and ``sweep_*``: reset in mid-burst and mid-sweep (R8), an
-  error on a middle burst (R9), sweeps during chatter and runs (R10).
+   * - Test
+     - What it shows
+   * - ``top_txn_back_to_back``
+     - back-to-back known four-sample transactions matched with no drop
+   * - ``top_txn_runaway``
+     - runaways repeated, cut on a state and run pair and inside a released
+       block, and one of exactly 256 tokens (R7, R11)
+   * - ``top_txn_runaway_key``
+     - a runaway with the tokens of a stored complete transaction is new
+       and triggers (C4)
+   * - ``top_txn_learn_mid``
+     - an idle state learned inside a transaction, the learned table full
+   * - ``top_txn_c2``, ``top_txn_c1023``
+     - the limits of C, the empty transaction (R13)
+   * - ``top_txn_gap``
+     - one new transaction repeated at every idle gap from 1 to 40 (R3)
+   * - ``top_txn_collide``
+     - narrow-signature build with alternating and back-to-back collisions
+       (R4)
+   * - ``top_txn_pool2048``
+     - 2,048 distinct four-token transactions stored and read back (R2)
+   * - ``top_txn_drops``, ``top_txn_drops_dir``, ``top_txn_drops_ring``
+     - every drop reason forced and counted
+   * - ``top_txn_sameset``
+     - two new transactions in one directory set a few cycles apart (R14)
+   * - ``top_txn_drain``
+     - the drain waits for the matcher, CLEAR after DISARMED (C1)
+   * - ``top_txn_ovf_idle``
+     - idle and active samples folded into the overflow ID (C5)
+   * - ``top_txn_limits``
+     - run and repeat limits of the compressor
+   * - ``top_trace_basic``, ``top_trace_wrap``
+     - records in memory against the model, wrap, full buffer and drops
+   * - ``top_trace_error_mid``
+     - an error on a middle burst with others outstanding (R9)
+   * - ``top_trace_err_resume``
+     - resume only after every old response (C3)
+   * - ``top_sweep_states``, ``top_sweep_trans``, ``top_sweep_live``,
+       ``top_sweep_cancel``
+     - every table swept in full, sweeps while monitoring (R10, C2), cancel
+   * - ``top_reset_axi``
+     - reset in mid-burst and mid-sweep with errors under backpressure, then
+       an access on every port in the first cycle after reset (R8)
+
+Unit tests
+----------
+
+The unit testbenches drive one unit against a behavioural model of their
+own: ``trans_unit_*`` (merge buffer, run register, write-back, stash,
+saturation), ``dict_unit_*``, ``comp_*`` (compression rules, window, every
+depth, runaway cuts, narrow signature), ``match_*`` (job queue, engine,
+collisions, drops, arbitration), ``trig_unit`` and ``regs_unit``. The model
+itself has a self-test with two replays in Python (``dv/model``), run first
+by ``make test``.
