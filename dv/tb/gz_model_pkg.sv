@@ -348,6 +348,7 @@ package gz_model_pkg;
     int first_dir_fail_used = -1;
     bit [127:0] matcher_records[$];
     bit [63:0] signature_keys[26];
+    int unsigned sig_bits = 44;
 
     // result of the last sample
     bit new_txn;
@@ -587,15 +588,25 @@ package gz_model_pkg;
 
     // SIGNATURE
 
+    // A narrow build (SigBits below 44) keeps the signature in the low sig_bits bits
+    function void set_sig_bits(int unsigned bits);
+      sig_bits = (bits < 1) ? 1 : (bits > 44) ? 44 : bits;
+    endfunction
+
     function bit [43:0] signature_step(bit [43:0] h, int id, int length);
       bit [24:0] x;
       bit [63:0] f;
+      bit [43:0] width_mask;
       bit [43:0] rotated;
+      int unsigned shift;
       x = 25'((length - 1) * 2048 + id);
       f = signature_keys[25];
       for (int i = 0; i < 25; i++) if (x[i]) f ^= signature_keys[i];
-      rotated = {h[38:0], h[43:39]};
-      return rotated + f[43:0];
+      width_mask = (sig_bits >= 44) ? '1 : ((44'd1 << sig_bits) - 1);
+      shift = 5 % sig_bits;
+      h &= width_mask;
+      rotated = (shift == 0) ? h : ((h << shift) | (h >> (sig_bits - shift))) & width_mask;
+      return (rotated + f[43:0]) & width_mask;
     endfunction
 
     // MATCHER
@@ -1734,6 +1745,21 @@ package gz_model_pkg;
     // these counters nor the transaction results that a drop would change.
     function void allow_timing_drops();
       timing_drops_allowed = 1'b1;
+    endfunction
+
+    // The block decides job queue and ring drops by how far the engine has come, so a test
+    // that provokes them passes the DROP_JOBQ and DROP_RING values read after the drain. Every
+    // new drop must be a close of the known entry at index, which the model had counted.
+    function void settle_timing_drops(int index, bit [31:0] jobq, bit [31:0] ring);
+      longint unsigned added;
+      added = 64'(jobq - txn.counters[DropJobq]) + 64'(ring - txn.counters[DropRing]);
+      txn.counters[DropJobq] = jobq;
+      txn.counters[DropRing] = ring;
+      if (added == 0) return;
+      irq_status[IrqTxnDrop] = 1'b1;
+      txn.drop_seen = 1'b1;
+      txn.counters[TxnKnown] -= 32'(added);
+      if (txn.entries.exists(index)) txn.entries[index].count -= 48'(added);
     endfunction
 
     function bit [31:0] txn_known_mask(int counter);

@@ -11,7 +11,17 @@ module tb_top;
 
   gz_bus_if bus (.clk(clk));
 
-  gz_ela dut (
+  // SIGNATURE WIDTH
+  // tb_narrow.f defines GZ_SIG_BITS so that different contents share signatures.
+`ifdef GZ_SIG_BITS
+  localparam int unsigned SigBits = `GZ_SIG_BITS;
+`else
+  localparam int unsigned SigBits = 44;
+`endif
+
+  gz_ela #(
+      .SigBits(SigBits)
+  ) dut (
       .clk_i          (clk),
       .rst_ni         (bus.rst_n),
       .dbg_data_i     (bus.dbg_data),

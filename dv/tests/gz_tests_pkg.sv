@@ -94,6 +94,10 @@ package gz_tests_pkg;
           gz_test_txn_runaway test = new(vif);
           return test;
         end
+        "txn_limits": begin
+          gz_test_txn_limits test = new(vif);
+          return test;
+        end
         "txn_runaway_key": begin
           gz_test_txn_runaway_key test = new(vif);
           return test;
@@ -128,6 +132,10 @@ package gz_tests_pkg;
         end
         "txn_drops_dir": begin
           gz_test_txn_drops_dir test = new(vif);
+          return test;
+        end
+        "txn_drops_ring": begin
+          gz_test_txn_drops_ring test = new(vif);
           return test;
         end
         "txn_sameset": begin
