@@ -791,8 +791,12 @@ package gz_env_pkg;
       return sb.errors + gz_errors::count + axi.errors;
     endfunction
 
-    // Reset low for a random 3 to 10 cycles, then wait for the end of reset.
+    // Reset low for a random 3 to 10 cycles, then wait for the end of reset. The reset
+    // starts high for one time unit so that its falling edge clears every register at
+    // once, as at power-up, whatever their random start values.
     task start();
+      vif.rst_n = 1'b1;
+      #1;
       vif.rst_n = 1'b0;
       apb.init();
       bus.init();
