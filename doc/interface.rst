@@ -301,7 +301,9 @@ State IDs
 A state ID is 11 bits: the dictionary index (0 to 1023, stash 1024 to 1039),
 or the overflow ID 2047. A sample whose vector cannot be inserted gets the
 overflow ID. The first failed insert sets ``STATUS.dict_full`` and
-``IRQ_STATUS.dict_full``.
+``IRQ_STATUS.dict_full``. The directory's first failed insert, at a decision
+or at a late store, sets ``STATUS.dir_full`` and ``IRQ_STATUS.dir_full`` the
+same way.
 
 State dictionary
 ----------------
@@ -465,8 +467,8 @@ Idle detector
 ^^^^^^^^^^^^^
 
 - ``IDLE_CFG.threshold``, ``IDLE_CFG.learn_en`` and ``COMP_CFG.max_depth``
-  are taken at ARM. A threshold below 2 acts as 2, and a maximum depth
-  outside 2 to 8 is clamped into that range.
+  are taken at ARM. The register map refuses values outside their ranges,
+  so the compressor never sees one.
 - Only a run that is not idle is learned: a run of a learned ID or of
   samples that match the user idle pattern never takes a table entry.
 - Learned IDs fill ``IDLE_ID0`` first, in the order they are learned. A full
@@ -887,7 +889,8 @@ not depend on it.
 
 A late or saturation record from the matcher is not tied to a sample. It
 waits in a holding register for the first cycle in which no sample record is
-written, and is then written (or dropped if the FIFO is full). Its from and to
+due (a sample record dropped on a full FIFO still takes its cycle), and is
+then written (or dropped if the FIFO is full). Its from and to
 IDs are zero. While the holding register is full the matcher waits.
 
 Records leave the FIFO either by EVT_POP over APB, while the trace writer is
