@@ -175,7 +175,23 @@ module gz_comp_core
     for (int i = 0; i < SigBits; i++) sig_rot[(i+RotAmount)%SigBits] = sig_q[i];
   end
 
-  assign sig_next = sig_rot + mix;
+  // The sum is built as two halves, the upper one for both carries, because
+  // synthesis makes a whole 44-bit sum here a ripple chain that misses the clock.
+  if (SigBits > 1) begin : g_sig_halves
+    localparam int unsigned LowW = SigBits / 2;
+    localparam int unsigned HighW = SigBits - LowW;
+
+    logic [LowW:0] sum_low;
+    logic [HighW-1:0] sum_high;
+    logic [HighW-1:0] sum_high_carry;
+
+    assign sum_low = {1'b0, sig_rot[LowW-1:0]} + {1'b0, mix[LowW-1:0]};
+    assign sum_high = sig_rot[SigBits-1:LowW] + mix[SigBits-1:LowW];
+    assign sum_high_carry = sig_rot[SigBits-1:LowW] + mix[SigBits-1:LowW] + HighW'(1);
+    assign sig_next = {sum_low[LowW] ? sum_high_carry : sum_high, sum_low[LowW-1:0]};
+  end else begin : g_sig_whole
+    assign sig_next = sig_rot + mix;
+  end
   assign sig_d = commit ? sig_next : sig_q;
 
   // QUEUE COMMANDS

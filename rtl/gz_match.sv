@@ -33,6 +33,11 @@ module gz_match
   localparam logic [SigW-1:0] SigMask = {{(SigW - SigBits) {1'b0}}, {SigBits{1'b1}}};
 
   // RING
+  logic [PosW-1:0] oldest_coll;
+  logic oldest_coll_valid;
+  logic [PosW-1:0] tail_main;
+  logic [PosW-1:0] tail_next;
+  logic [PosW-1:0] tail_d;
   logic [PosW-1:0] tail_q;
   logic [PosW-1:0] recv;
   logic [(1<<SeqW)-1:0] lost;
@@ -148,7 +153,9 @@ module gz_match
       .eng_gnt_o      (eng_gnt),
       .eng_rsp_o      (eng_rsp),
       .jobq_ready_i   (jobq_ready),
-      .tail_i         (tail_q),
+      .tail_main_i    (tail_main),
+      .tail_coll_i    (oldest_coll),
+      .tail_coll_sel_i(oldest_coll_valid),
       .lost_i         (lost),
       .pool_free_i    (pool_free),
       .pool_head_i    (pool_head),
@@ -222,55 +229,60 @@ module gz_match
   logic eng_busy;
 
   gz_match_engine u_engine (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
-      .job_valid_i   (job_valid),
-      .job_i         (job),
-      .job_ready_o   (jobq_ready),
-      .recv_i        (recv),
-      .ring_req_o    (ring_req),
-      .ring_pos_o    (ring_pos),
-      .ring_gnt_i    (ring_gnt),
-      .ring_tokens_i (ring_tokens),
-      .oldest_o      (oldest),
-      .oldest_valid_o(oldest_valid),
-      .pool_req_o    (pool_req),
-      .pool_we_o     (pool_we),
-      .pool_chunk_o  (pool_chunk),
-      .pool_tokens_o (pool_wtokens),
-      .pool_next_o   (pool_next),
-      .pool_gnt_i    (pool_gnt),
-      .pool_tokens_i (pool_rtokens),
-      .dir_req_o     (eng_req),
-      .dir_gnt_i     (eng_gnt),
-      .dir_rsp_i     (eng_rsp),
-      .dir_rd_req_o  (eng_rd_req),
-      .dir_rd_index_o(eng_rd_index),
-      .dir_rd_ack_i  (eng_rd_ack),
-      .dir_rd_row_i  (eng_rd_row),
-      .done_o        (done),
-      .done_index_o  (done_index),
-      .cnt_req_i     (cnt_req),
-      .cnt_index_i   (dir_rd_index_i),
-      .cnt_ack_o     (cnt_ack),
-      .cnt_data_o    (cnt_data),
-      .evt_o         (evt_o),
-      .evt_ready_i   (evt_ready_i),
-      .known_o       (known),
-      .late_o        (late),
-      .sat_o         (sat),
-      .busy_o        (eng_busy)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear_i),
+      .job_valid_i        (job_valid),
+      .job_i              (job),
+      .job_ready_o        (jobq_ready),
+      .recv_i             (recv),
+      .ring_req_o         (ring_req),
+      .ring_pos_o         (ring_pos),
+      .ring_gnt_i         (ring_gnt),
+      .ring_tokens_i      (ring_tokens),
+      .oldest_o           (oldest),
+      .oldest_valid_o     (oldest_valid),
+      .oldest_coll_o      (oldest_coll),
+      .oldest_coll_valid_o(oldest_coll_valid),
+      .pool_req_o         (pool_req),
+      .pool_we_o          (pool_we),
+      .pool_chunk_o       (pool_chunk),
+      .pool_tokens_o      (pool_wtokens),
+      .pool_next_o        (pool_next),
+      .pool_gnt_i         (pool_gnt),
+      .pool_tokens_i      (pool_rtokens),
+      .dir_req_o          (eng_req),
+      .dir_gnt_i          (eng_gnt),
+      .dir_rsp_i          (eng_rsp),
+      .dir_rd_req_o       (eng_rd_req),
+      .dir_rd_index_o     (eng_rd_index),
+      .dir_rd_ack_i       (eng_rd_ack),
+      .dir_rd_row_i       (eng_rd_row),
+      .done_o             (done),
+      .done_index_o       (done_index),
+      .cnt_req_i          (cnt_req),
+      .cnt_index_i        (dir_rd_index_i),
+      .cnt_ack_o          (cnt_ack),
+      .cnt_data_o         (cnt_data),
+      .evt_o              (evt_o),
+      .evt_ready_i        (evt_ready_i),
+      .known_o            (known),
+      .late_o             (late),
+      .sat_o              (sat),
+      .busy_o             (eng_busy)
   );
 
-  // A tail one cycle old is never ahead of the true one.
+  // A tail one cycle old is never ahead of the true one. The directory takes
+  // the next value, to measure the ring a stage ahead of its decision.
+  assign tail_main = oldest_valid ? oldest : dec_ptr;
+  assign tail_next = oldest_coll_valid ? oldest_coll : tail_main;
+  assign tail_d = clear_i ? '0 : tail_next;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q <= '0;
-    end else if (clear_i) begin
-      tail_q <= '0;
     end else begin
-      tail_q <= oldest_valid ? oldest : dec_ptr;
+      tail_q <= tail_d;
     end
   end
 

@@ -18,7 +18,9 @@ module gz_match_dir
     output eng_rsp_t                  eng_rsp_o,
     // resources
     input  logic                      jobq_ready_i,
-    input  logic      [     PosW-1:0] tail_i,
+    input  logic      [     PosW-1:0] tail_main_i,      // next tail outside the search, CLEAR aside
+    input  logic      [     PosW-1:0] tail_coll_i,      // next tail of the collision search
+    input  logic                      tail_coll_sel_i,  // the search holds the tail
     input  logic      [(1<<SeqW)-1:0] lost_i,
     input  logic      [     ChunkW:0] pool_free_i,
     input  logic      [   ChunkW-1:0] pool_head_i,
@@ -222,6 +224,51 @@ module gz_match_dir
     end
   end
 
+  // RING DISTANCE
+  // The end of the record and its distance from the tail are computed here,
+  // from the decision pointer and the tail that the record meets at stage 10.
+  // That keeps the two 32-bit adders out of the decision. The tail comes in
+  // two parts, each with its own distance, and CLEAR zeroes both pointers, so
+  // no select waits in front of an adder.
+  logic advance;
+  logic [PosW-1:0] dec_ptr_next;
+  logic [PosW-1:0] rec_end_next;
+  logic [PosW-1:0] rec_end_word_next;
+  logic [PosW-1:0] ring_dist_main;
+  logic [PosW-1:0] ring_dist_coll;
+  logic [PosW-1:0] rec_end_q;
+  logic ring_far_main_q;
+  logic ring_far_coll_q;
+  logic ring_coll_q;
+
+  assign dec_ptr_next = advance ? rec_end_q : dec_ptr_q;
+  assign rec_end_next = dec_ptr_next + PosW'(look_q.length_m1) + PosW'(1);
+  assign rec_end_word_next = (dec_ptr_next + PosW'(look_q.length_m1) + PosW'(TokPerWord))
+                             & ~PosW'(TokPerWord - 1);
+  assign ring_dist_main = rec_end_word_next - tail_main_i;
+  assign ring_dist_coll = rec_end_word_next - tail_coll_i;
+
+  // Both distances are registered before the choice, because synthesis
+  // merges two chosen differences into one, with the choice in front.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_end_q <= '0;
+      ring_far_main_q <= 1'b0;
+      ring_far_coll_q <= 1'b0;
+      ring_coll_q <= 1'b0;
+    end else if (clear_i) begin
+      rec_end_q <= PosW'(look_q.length_m1) + PosW'(1);
+      ring_far_main_q <= 1'b0;
+      ring_far_coll_q <= 1'b0;
+      ring_coll_q <= 1'b0;
+    end else begin
+      rec_end_q <= rec_end_next;
+      ring_far_main_q <= (ring_dist_main > PosW'(RingTokens));
+      ring_far_coll_q <= (ring_dist_coll > PosW'(RingTokens));
+      ring_coll_q <= tail_coll_sel_i;
+    end
+  end
+
   look_t look_qq;
   logic [DirStash-1:0] stash_hit_qq;
   logic [NumBanks-1:0][NumWays-1:0] occ_q;
@@ -313,7 +360,10 @@ module gz_match_dir
   end
 
   // placement
+  // The full flag is the AND of the occupancy, taken beside the choice
+  // because the fill counts of the choice end too late for the decision.
   logic set_full;
+  logic choose_full;
   logic [BankW-1:0] new_bank;
   logic [WayW-1:0] new_way;
   logic stash_free;
@@ -326,10 +376,12 @@ module gz_match_dir
       .NumWays (NumWays)
   ) u_choose (
       .occupied_i(occ_q | covered),
-      .full_o(set_full),
+      .full_o(choose_full),
       .bank_o(new_bank),
-      .way_o (new_way)
+      .way_o(new_way)
   );
+
+  assign set_full = &(occ_q | covered);
 
   always_comb begin
     stash_free = !(&stash_valid_q);
@@ -350,16 +402,12 @@ module gz_match_dir
   end
 
   // resources
-  logic [PosW-1:0] rec_end;
-  logic [PosW-1:0] rec_end_word;
   logic ring_fail;
   logic dir_ok;
   logic pool_ok;
   logic [CntW-1:0] chunks;
 
-  assign rec_end = dec_ptr_q + PosW'(look_qq.length_m1) + PosW'(1);
-  assign rec_end_word = (rec_end + PosW'(TokPerWord - 1)) & ~PosW'(TokPerWord - 1);
-  assign ring_fail = lost_i[dec_seq_q] || ((rec_end_word - tail_i) > PosW'(RingTokens));
+  assign ring_fail = lost_i[dec_seq_q] || (ring_coll_q ? ring_far_coll_q : ring_far_main_q);
   assign dir_ok = (!set_full || stash_free) && cam_free;
   assign chunks = chunks_of(look_qq.length_m1[7:2]);
   assign pool_ok = (pool_free_i >= (ChunkW + 1)'(chunks));
@@ -416,21 +464,20 @@ module gz_match_dir
   assign pool_chunks_o = chunks;
 
   // job
+  // The fields follow the hit alone, because a dropped job is never pushed.
   always_comb begin
     job_valid_o = do_store || do_compare;
-    job_o.kind = do_store ? JOB_STORE : JOB_COMPARE;
+    job_o.kind = any_hit ? JOB_COMPARE : JOB_STORE;
     job_o.runaway = look_qq.runaway;
     job_o.signature = look_qq.signature;
-    job_o.dir_index = do_store ? new_index : tgt_index;
-    job_o.head = do_store ? pool_head_i : tgt_head;
-    job_o.stored_m1 = do_store ? look_qq.length_m1 : tgt_length_m1;
+    job_o.dir_index = any_hit ? tgt_index : new_index;
+    job_o.head = any_hit ? tgt_head : pool_head_i;
+    job_o.stored_m1 = any_hit ? tgt_length_m1 : look_qq.length_m1;
     job_o.length_m1 = look_qq.length_m1;
     job_o.start = dec_ptr_q;
   end
 
   // DIRECTORY STATE
-  logic advance;
-
   assign advance = look_qq.valid && ((look_qq.kind == REC_CLOSE) || (look_qq.kind == REC_ABANDON));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -441,7 +488,7 @@ module gz_match_dir
       dec_ptr_q <= '0;
       dec_seq_q <= '0;
     end else if (advance) begin
-      dec_ptr_q <= rec_end;
+      dec_ptr_q <= rec_end_q;
       dec_seq_q <= dec_seq_q + SeqW'(1);
     end
   end
@@ -640,5 +687,8 @@ module gz_match_dir
       (tbl_req_i && tbl_index_i[DirIdxW-1]) |-> (tbl_index_i < DirStashBase + DirIdxW'(DirStash)))
   `GZ_ASSERT_MUTEX(a_one_read, tbl_pend_q, eng_rd_pend_q)
   `GZ_ASSERT_KNOWN_IF(a_job_known, job_o, job_valid_o)
+  `GZ_ASSERT(a_set_full, look_qq.valid |-> (set_full == choose_full))
+  `GZ_ASSERT(a_rec_end,
+             look_qq.valid |-> (rec_end_q == dec_ptr_q + PosW'(look_qq.length_m1) + PosW'(1)))
 
 endmodule

@@ -16,8 +16,10 @@ module gz_match_engine
     output logic     [   PosW-1:0]           ring_pos_o,
     input  logic                             ring_gnt_i,
     input  logic     [        3:0][TokW-1:0] ring_tokens_i,
-    output logic     [   PosW-1:0]           oldest_o,        // first position still needed
-    output logic                             oldest_valid_o,
+    output logic     [   PosW-1:0]           oldest_o,             // first position still needed
+    output logic                             oldest_valid_o,       // outside the collision search
+    output logic     [   PosW-1:0]           oldest_coll_o,        // first position of the search
+    output logic                             oldest_coll_valid_o,
     // pool
     output logic                             pool_req_o,
     output logic                             pool_we_o,
@@ -54,6 +56,20 @@ module gz_match_engine
   `include "gz_assert.svh"
 
   localparam int unsigned OpDepth = 4;
+
+  // a + b == sum, modulo 2^PosW, without a carry chain. Every bit compares
+  // the carry it needs with the carry that the bit below makes for that sum.
+  function automatic logic sum_equals(input logic [PosW-1:0] a, input logic [PosW-1:0] b,
+                                      input logic [PosW-1:0] sum);
+    logic [PosW-1:0] carry_made;
+    logic [PosW-1:0] carry_needed;
+    carry_made[0] = 1'b0;
+    for (int i = 1; i < PosW; i++) begin
+      carry_made[i] = (a[i-1] && b[i-1]) || ((a[i-1] || b[i-1]) && !sum[i-1]);
+    end
+    carry_needed = a ^ b ^ sum;
+    return carry_needed == carry_made;
+  endfunction
 
   typedef enum logic [3:0] {
     CO_IDLE,
@@ -164,36 +180,83 @@ module gz_match_engine
 
   // STEP ISSUE
   logic [PosW-1:0] step_pos;
-  logic [8:0] step_left;  // tokens from this step to the end
   logic step_last;
   logic [2:0] step_tokens;
-  logic tokens_in;
   logic op_room;
   logic step_c_write;  // stage C writes the pool this cycle
   logic issue;
+  logic issue_free;  // issue when no flush is taken
   logic flush;
   step_t c_q;
 
-  assign step_pos = coll_active ? coll_pos_q : cur_pos_q;
-  assign step_left = 9'(ctx_job.length_m1) + 9'd1 - 9'({ctx_step, 2'b00});
-  assign step_last = (step_left <= 9'd4);
-  assign step_tokens = step_last ? step_left[2:0] : 3'd4;
-  // Both distances come straight from registers, with the mux after them.
-  logic [PosW-1:0] cur_ahead;
-  logic [PosW-1:0] coll_ahead;
+  // Each context works out its own step and readiness, and the collision
+  // state only picks between them at the end, because that state drives a
+  // large load and settles late.
+  typedef struct packed {
+    logic       last;
+    logic [2:0] tokens;
+    logic       ready;   // tokens in, room for the count, port free
+  } ctx_step_t;
 
-  assign cur_ahead = recv_i - cur_pos_q;
-  assign coll_ahead = recv_i - coll_pos_q;
-  assign tokens_in = ((coll_active ? coll_ahead : cur_ahead) >= PosW'(step_tokens));
-  assign step_c_write = c_q.valid && (c_q.kind == JOB_STORE);
+  // A step waits while the ring position of one of its tokens equals the
+  // receive count. Each context tests pos + j == recv for j of 0 to 3 with
+  // carry-free compares, so no 32-bit subtract is built on this path.
+  function automatic ctx_step_t step_of(input logic valid, input job_kind_e kind,
+                                        input logic [7:0] length_m1, input logic [5:0] step,
+                                        input logic [PosW-1:0] pos, input logic [PosW-1:0] recv,
+                                        input logic room, input logic c_write);
+    ctx_step_t result;
+    logic [8:0] left;  // tokens from this step to the end
+    logic short_of;
+    left = 9'(length_m1) + 9'd1 - 9'({step, 2'b00});
+    result.last = (left <= 9'd4);
+    result.tokens = result.last ? left[2:0] : 3'd4;
+    short_of = 1'b0;
+    for (int j = 0; j < 4; j++) begin
+      if ((3'(j) < result.tokens) && sum_equals(pos, PosW'(j), recv)) begin
+        short_of = 1'b1;
+      end
+    end
+    result.ready = valid && !short_of && (!result.last || room)
+                   && ((kind == JOB_STORE) || !c_write);
+    return result;
+  endfunction
 
   logic [$clog2(OpDepth+1)-1:0] op_count;
-  assign op_room = (op_count <= ($clog2(OpDepth + 1))'(OpDepth - 2));
+  ctx_step_t cur_step;
+  ctx_step_t coll_step;
+  ctx_step_t ctx_step_info;
+  logic step_ready;
 
-  assign ring_req_o = ctx_valid && tokens_in && !flush && (!step_last || op_room)
-                      && ((ctx_kind == JOB_STORE) || !step_c_write);
+  assign op_room = (op_count <= ($clog2(OpDepth + 1))'(OpDepth - 2));
+  assign step_c_write = c_q.valid && (c_q.kind == JOB_STORE);
+  assign cur_step = step_of(
+      cur_valid_q, cur_q.kind, cur_q.length_m1, cur_step_q, cur_pos_q, recv_i, op_room, step_c_write
+  );
+  assign coll_step = step_of(
+      ((coll_q == CO_COMPARE) || (coll_q == CO_STORE)) && !coll_wait_q,
+      coll_kind_q,
+      coll_job_q.length_m1,
+      coll_step_q,
+      coll_pos_q,
+      recv_i,
+      op_room,
+      step_c_write
+  );
+  assign ctx_step_info = coll_active ? coll_step : cur_step;
+
+  assign step_pos = coll_active ? coll_pos_q : cur_pos_q;
+  assign step_last = ctx_step_info.last;
+  assign step_tokens = ctx_step_info.tokens;
+  assign step_ready = ctx_step_info.ready;
+
+  // A flush cancels the step of the same cycle. It enters last, because the
+  // compare behind it ends late, so the context registers below, which a
+  // flush overrides, take the step without it.
+  assign ring_req_o = step_ready && !flush;
   assign ring_pos_o = step_pos;
-  assign issue = ring_req_o && ring_gnt_i && ((ctx_kind == JOB_STORE) || pool_gnt_i);
+  assign issue_free = step_ready && ring_gnt_i && ((ctx_kind == JOB_STORE) || pool_gnt_i);
+  assign issue = issue_free && !flush;
 
   // POOL PORT
   logic [3:0][TokW-1:0] store_tokens;
@@ -232,7 +295,7 @@ module gz_match_engine
     end else if (clear_i || flush) begin
       c_q <= '0;
     end else begin
-      c_q.valid <= issue;
+      c_q.valid <= issue_free;
       c_q.coll <= coll_active;
       c_q.tag <= cur_tag_q;
       c_q.kind <= ctx_kind;
@@ -245,11 +308,12 @@ module gz_match_engine
     end
   end
 
-  // the job a stage C step belongs to, kept for the collision search
+  // the job a stage C step belongs to, kept for the collision search; a step
+  // that a flush cancels may load it, since the cleared stage C never reads it
   job_t c_job_q;
 
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (issue_free) begin
       c_job_q <= ctx_job;
     end
   end
@@ -257,10 +321,12 @@ module gz_match_engine
   // MAIN CONTEXT
   logic cur_done;
   logic cur_drop;
+  logic fifo_pop_free;
 
-  assign cur_done = issue && !coll_active && step_last;
+  assign cur_done = issue_free && !coll_active && step_last;
   assign cur_drop = flush && (c_q.tag == cur_tag_q);
-  assign fifo_pop = fifo_valid && !flush && !coll_active && (!cur_valid_q || cur_done);
+  assign fifo_pop_free = fifo_valid && !coll_active && (!cur_valid_q || cur_done);
+  assign fifo_pop = fifo_pop_free && !flush;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,14 +343,14 @@ module gz_match_engine
       if (cur_drop) begin
         cur_valid_q <= 1'b0;
       end
-    end else if (fifo_pop) begin
+    end else if (fifo_pop_free) begin
       cur_valid_q <= 1'b1;
       cur_tag_q   <= !cur_tag_q;
       cur_step_q  <= '0;
       cur_pos_q   <= fifo_job.start;
     end else if (cur_done) begin
       cur_valid_q <= 1'b0;
-    end else if (issue && !coll_active) begin
+    end else if (issue_free && !coll_active) begin
       cur_step_q <= cur_step_q + 6'd1;
       cur_pos_q  <= cur_pos_q + PosW'(4);
     end
@@ -635,11 +701,14 @@ module gz_match_engine
   assign unused_inputs = ^{dir_rd_row_i.signature, dir_rd_row_i.runaway, fifo_count};
 
   // RING OCCUPANCY
+  // The collision search comes first and is given apart, so that its state
+  // picks between two ring distances rather than feeding one.
+  assign oldest_coll_valid_o = coll_active;
+  assign oldest_coll_o = coll_job_q.start;
+
   always_comb begin
     oldest_valid_o = 1'b1;
-    if (coll_active) begin
-      oldest_o = coll_job_q.start;
-    end else if (c_q.valid && (c_q.kind == JOB_COMPARE)) begin
+    if (c_q.valid && (c_q.kind == JOB_COMPARE)) begin
       oldest_o = c_job_q.start;
     end else if (cur_valid_q) begin
       oldest_o = cur_q.start;
@@ -661,5 +730,19 @@ module gz_match_engine
   `GZ_ASSERT(a_no_flush_in_search, flush |-> !coll_active)
   `GZ_ASSERT(a_store_len, c_q.valid && c_q.kind == JOB_STORE |-> !c_q.force_miss)
   `GZ_ASSERT_KNOWN_IF(a_op_known, op, op_valid)
+
+`ifndef SYNTHESIS
+  // the step rules written plainly
+  logic [8:0] step_left_ref;
+  logic step_ready_ref;
+
+  assign step_left_ref = 9'(ctx_job.length_m1) + 9'd1 - 9'({ctx_step, 2'b00});
+  assign step_ready_ref = ((recv_i - step_pos) >= PosW'(step_tokens)) && (!step_last || op_room)
+                          && ((ctx_kind == JOB_STORE) || !step_c_write);
+
+  `GZ_ASSERT(a_step_last, ctx_valid |-> (step_last == (step_left_ref <= 9'd4)))
+  `GZ_ASSERT(a_step_tokens, ctx_valid |-> (9'(step_tokens) == (step_last ? step_left_ref : 9'd4)))
+  `GZ_ASSERT(a_step_ready, ctx_valid |-> (step_ready == step_ready_ref))
+`endif
 
 endmodule

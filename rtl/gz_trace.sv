@@ -133,10 +133,12 @@ module gz_trace
   logic [LenW-1:0] beats_limit;
   logic [32:0] unread_raw;
   logic [31:0] unread_bytes;
+  logic        unread_reach;  // unread bytes at or above the watermark
 
   assign next_addr = cfg_i.base[AxiAddrW-1:0] + AxiAddrW'(next_off_q);
   assign space_raw = {1'b0, cfg_i.rdptr} - {1'b0, next_off_q} - 33'd16;
-  assign space_bytes = space_raw[32] ? (space_raw[31:0] + cfg_i.size) : space_raw[31:0];
+  assign space_bytes = space_raw[32] ? (cfg_i.rdptr - next_off_q - 32'd16 + cfg_i.size)
+                                     : space_raw[31:0];
   assign to_end_bytes = cfg_i.size - next_off_q;
   assign to_page_bytes = 13'd4096 - {1'b0, next_addr[11:0]};
   assign beats_space = space_bytes >> 4;
@@ -152,14 +154,30 @@ module gz_trace
   logic            end_in_reach_q;
   logic            off_moved_q;
 
+  // Every bound is clamped to a full burst first, so the limit is the least
+  // of three short words, compared side by side.
+  logic [LenW-1:0] space_cap;
+  logic [LenW-1:0] end_cap;
+  logic [LenW-1:0] page_cap;
+
+  assign space_cap = (beats_space < 32'(MaxBurst)) ? LenW'(beats_space) : LenW'(MaxBurst);
+  assign end_cap = (beats_end < 32'(MaxBurst)) ? LenW'(beats_end) : LenW'(MaxBurst);
+  assign page_cap = (32'(beats_page) < 32'(MaxBurst)) ? LenW'(beats_page) : LenW'(MaxBurst);
+
   always_comb begin
-    limit_d = LenW'(MaxBurst);
-    if (beats_space < 32'(limit_d)) limit_d = LenW'(beats_space);
-    if (beats_end < 32'(limit_d)) limit_d = LenW'(beats_end);
-    if (32'(beats_page) < 32'(limit_d)) limit_d = LenW'(beats_page);
+    if ((space_cap <= end_cap) && (space_cap <= page_cap)) begin
+      limit_d = space_cap;
+    end else if (end_cap <= page_cap) begin
+      limit_d = end_cap;
+    end else begin
+      limit_d = page_cap;
+    end
   end
 
-  assign end_in_reach_d = (beats_end <= 32'(MaxBurst));
+  // The end of the buffer sets the limit when no other bound is below it,
+  // which needs no wait for the limit itself.
+  assign end_in_reach_d = (beats_end <= 32'(MaxBurst)) && (end_cap <= space_cap)
+                          && (end_cap <= page_cap);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,7 +185,7 @@ module gz_trace
       end_in_reach_q <= 1'b0;
     end else begin
       limit_q <= limit_d;
-      end_in_reach_q <= end_in_reach_d && (LenW'(beats_end) == limit_d);
+      end_in_reach_q <= end_in_reach_d;
     end
   end
 
@@ -175,6 +193,31 @@ module gz_trace
 
   assign unread_raw = {1'b0, wrptr_q} - {1'b0, cfg_i.rdptr};
   assign unread_bytes = unread_raw[32] ? (unread_raw[31:0] + cfg_i.size) : unread_raw[31:0];
+
+  // The watermark compare takes the signs of three sums of the pointers, each
+  // with one carry chain, in place of the difference, the wrap add and the
+  // compare in a row. A wrapped sum below zero (a read pointer past the size)
+  // wraps again at 2^32 as unread_bytes does.
+  // Only the top bits of the sums are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [34:0] reach_direct;  // wrptr - rdptr - wmark
+  logic [34:0] wrap_sum;  // wrptr - rdptr + size
+  logic [34:0] reach_wrap;  // wrptr - rdptr + size - wmark
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign reach_direct = 35'(wrptr_q) - 35'(cfg_i.rdptr) - 35'(cfg_i.wmark);
+  assign wrap_sum = 35'(wrptr_q) - 35'(cfg_i.rdptr) + 35'(cfg_i.size);
+  assign reach_wrap = 35'(wrptr_q) - 35'(cfg_i.rdptr) + 35'(cfg_i.size) - 35'(cfg_i.wmark);
+
+  always_comb begin
+    if (!unread_raw[32]) begin
+      unread_reach = !reach_direct[34];
+    end else if (!wrap_sum[34]) begin
+      unread_reach = !reach_wrap[34];
+    end else begin
+      unread_reach = !reach_wrap[34] || (reach_wrap[33:32] == 2'b11);
+    end
+  end
 
   // Enabling the writer starts the buffer over at offset zero.
   assign restart = cfg_i.enable && !enable_q;
@@ -430,12 +473,11 @@ module gz_trace
     if (!rst_ni) begin
       wmark_hit_q <= 1'b0;
     end else begin
-      wmark_hit_q <= cfg_i.enable && (cfg_i.wmark != '0) && (unread_bytes >= cfg_i.wmark);
+      wmark_hit_q <= cfg_i.enable && (cfg_i.wmark != '0) && unread_reach;
     end
   end
 
-  assign wmark_pulse_o = cfg_i.enable && (cfg_i.wmark != '0) && (unread_bytes >= cfg_i.wmark) &&
-                         !wmark_hit_q;
+  assign wmark_pulse_o = cfg_i.enable && (cfg_i.wmark != '0) && unread_reach && !wmark_hit_q;
   assign err_pulse_o = bvalid_i && bready_o && bresp_i[1] && !error_q;
   assign error_o = error_q;
   assign resp_o = resp_q;
@@ -450,11 +492,28 @@ module gz_trace
 
   // ASSERTIONS
   `GZ_ASSERT(a_buf_room, buf_push |-> buf_in_ready)
+  `GZ_ASSERT(a_unread_reach, unread_reach == (unread_bytes >= cfg_i.wmark))
   `GZ_ASSERT(a_aw_stable, awvalid_o && !awready_i |=> awvalid_o && $stable(awaddr_o) && $stable(awlen_o))
   `GZ_ASSERT(a_w_stable, wvalid_o && !wready_i |=> wvalid_o && $stable(wdata_o) && $stable(wlast_o))
   `GZ_ASSERT(a_b_known_slot, bvalid_i |-> slot_valid_q[SlotW'(bid_i)] && !slot_done_q[SlotW'(bid_i)])
   `GZ_ASSERT(a_outstanding_range, outstanding_q <= (SlotW + 1)'(Slots))
   `GZ_ASSERT(a_no_4k_cross, awvalid_o |-> ({1'b0, awaddr_o[11:0]} + {1'b0, awlen_o, 4'h0} + 13'd16 <= 13'd4096))
   `GZ_ASSERT(a_unassigned_bound, unassigned_q <= buf_count + BufCntW'(buf_push))
+
+`ifndef SYNTHESIS
+  // the burst limit as the plain least of the bounds
+  logic [LenW-1:0] limit_ref;
+
+  always_comb begin
+    limit_ref = LenW'(MaxBurst);
+    if (beats_space < 32'(limit_ref)) limit_ref = LenW'(beats_space);
+    if (beats_end < 32'(limit_ref)) limit_ref = LenW'(beats_end);
+    if (32'(beats_page) < 32'(limit_ref)) limit_ref = LenW'(beats_page);
+  end
+
+  `GZ_ASSERT(a_limit_least, limit_d == limit_ref)
+  `GZ_ASSERT(a_end_in_reach,
+             end_in_reach_d == ((beats_end <= 32'(MaxBurst)) && (LenW'(beats_end) == limit_ref)))
+`endif
 
 endmodule

@@ -72,6 +72,9 @@ module gz_trans_keys
   row_t wr_row8;
   row_t [NumBanks-1:0] rows8_q;
   wr_t wr9_q;
+  logic [BankW-1:0] wr_bank8_q;  // write row choice
+  logic [TransSetW-1:0] wr_set8_q;  // write address at the macros
+  logic [WayW-1:0] wr_way8_q;
 
   assign valid5 = lookup_i;
 
@@ -86,7 +89,7 @@ module gz_trans_keys
 
   always_comb begin
     wr_mask = '0;
-    wr_mask[wr8_q.way*EntryW+:EntryW] = {EntryW{1'b1}};
+    wr_mask[wr_way8_q*EntryW+:EntryW] = {EntryW{1'b1}};
   end
 
   logic [BankW-1:0] rd_bank;
@@ -107,7 +110,7 @@ module gz_trans_keys
         .raddr_i(req5.set[b]),
         .rdata_o(main_rdata[b]),
         .we_i   (main_we[b]),
-        .waddr_i(wr8_q.set),
+        .waddr_i(wr_set8_q),
         .wdata_i(wr_row8),
         .wmask_i(wr_mask)
     );
@@ -123,7 +126,7 @@ module gz_trans_keys
         .raddr_i(rd_set),
         .rdata_o(copy_rdata[b]),
         .we_i   (main_we[b]),
-        .waddr_i(wr8_q.set),
+        .waddr_i(wr_set8_q),
         .wdata_i(wr_row8),
         .wmask_i(wr_mask)
     );
@@ -421,16 +424,29 @@ module gz_trans_keys
     end
   end
 
-  // The chosen row is muxed after the register to keep the choice short.
+  // The chosen row is muxed after the register to keep the choice short. The
+  // rows load on every lookup, because the write enable comes too late to
+  // gate them.
   always_ff @(posedge clk_i) begin
-    if (wr8_d.valid) begin
+    if (valid7_q) begin
       rows8_q <= row7;
     end
   end
 
+  // The macros and the row mux take bank, set and way from a copy of the
+  // write register that loads only with a write. Their pin load then stays
+  // off the patch compares at stage 7, and the copy is never merged with wr8_q.
+  always_ff @(posedge clk_i) begin
+    if (wr8_d.valid) begin
+      wr_bank8_q <= wr8_d.bank;
+      wr_set8_q  <= wr8_d.set;
+      wr_way8_q  <= wr8_d.way;
+    end
+  end
+
   always_comb begin
-    wr_row8 = rows8_q[wr8_q.bank];
-    wr_row8[wr8_q.way] = wr8_q.entry;
+    wr_row8 = rows8_q[wr_bank8_q];
+    wr_row8[wr_way8_q] = wr8_q.entry;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -506,5 +522,8 @@ module gz_trans_keys
   `GZ_ASSERT_MUTEX(a_clear_lookup, clear_i, lookup_i || valid6_q || valid7_q || res_valid_o)
   `GZ_ASSERT_KNOWN_IF(a_key_known, key_i, lookup_i)
   `GZ_ASSERT_KNOWN_IF(a_hit_known, {way_hit7, stash_hit7}, valid7_q)
+  `GZ_ASSERT(
+      a_wr_copy,
+      wr8_q.valid |-> ({wr_bank8_q, wr_set8_q, wr_way8_q} == {wr8_q.bank, wr8_q.set, wr8_q.way}))
 
 endmodule

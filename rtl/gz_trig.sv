@@ -36,10 +36,6 @@ module gz_trig
   localparam int unsigned EvtLevelW = $clog2(EvtDepth + 1);
   localparam logic [EvtLevelW-1:0] EvtFull = EvtLevelW'(EvtDepth);
 
-  // The lag register is loaded with timestamp_i - StgMerge at every edge, so in
-  // the merge cycle it holds the timestamp of the sample at the merge stage.
-  localparam logic [TsW-1:0] TsLag = TsW'(StgMerge);
-
   // ACTIVE ENABLES
   logic [NumTrigSrc-1:0] trig_en_q;
   logic [    NumSrc-1:0] evt_en_q;
@@ -101,13 +97,19 @@ module gz_trig
   );
 
   // TIMESTAMP LAG
+  // The timestamp runs free and steps by one on every edge, so the lag
+  // register counts beside it, StgMerge + 1 behind, in place of a 64-bit
+  // subtract. In the merge cycle it holds the timestamp of the sample at the
+  // merge stage.
+  localparam logic [TsW-1:0] TsLag = TsW'(StgMerge + 1);
+
   logic [TsW-1:0] ts_lag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ts_lag_q <= '0;
+      ts_lag_q <= '0 - TsLag;
     end else begin
-      ts_lag_q <= timestamp_i - TsLag;
+      ts_lag_q <= ts_lag_q + TsW'(1);
     end
   end
 
@@ -342,6 +344,7 @@ module gz_trig
                   && !hold_valid_q;
 
   // ASSERTIONS
+  `GZ_ASSERT(a_ts_lag, ts_lag_q == timestamp_i - TsLag)
 `ifndef SYNTHESIS
   localparam int unsigned TransLag = StgTransSrc - StgDictSrc;
   localparam int unsigned TxnLag = StgTxnSrc - StgDictSrc;
