@@ -989,9 +989,12 @@ restart.
 Bursts use the IDs 0 to 3 in turn, so responses may return out of order.
 A burst is issued once 8 records wait, or the oldest waiting record has
 waited 8 cycles, or the burst reaches a 4 KB boundary, the buffer end or the
-free space. Setting ``TRACE_CTRL.enable`` starts the buffer over: the next
-record goes to offset zero and ``TRACE_WRPTR`` reads zero, so software sets
-``TRACE_RDPTR`` to zero before it enables the writer. Clearing the enable
+free space. Setting ``TRACE_CTRL.enable`` starts the buffer over once every
+burst in flight has responded: the next record goes to offset zero,
+``TRACE_WRPTR`` reads zero and a rewind still pending from an error is
+dropped, so software sets ``TRACE_RDPTR`` to zero before it enables the
+writer. An error response in the cycle of a TRACE_ERR_CLR wins, so the error
+stays set. Clearing the enable
 stops taking records; bursts already formed still complete.
 
 ``TRACE_STATUS.idle`` is set when no sweep runs, no burst is outstanding,

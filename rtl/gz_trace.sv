@@ -219,14 +219,24 @@ module gz_trace
     end
   end
 
-  // Enabling the writer starts the buffer over at offset zero.
-  assign restart = cfg_i.enable && !enable_q;
+  // Enabling the writer starts the buffer over at offset zero. The restart waits until
+  // no burst is in flight, so a late failure of an old burst cannot rewind into the new lap.
+  logic restart_pend_q;
+
+  assign restart = restart_pend_q && (outstanding_q == '0) && (w_bursts_q == '0) &&
+                   !aw_pending_q && !failing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
+      restart_pend_q <= 1'b0;
     end else begin
       enable_q <= cfg_i.enable;
+      if (cfg_i.enable && !enable_q) begin
+        restart_pend_q <= 1'b1;
+      end else if (restart) begin
+        restart_pend_q <= 1'b0;
+      end
     end
   end
 
@@ -292,7 +302,7 @@ module gz_trace
   // BURST FORMATION
   // A burst goes out once 8 beats wait or the oldest waiting beat has waited FlushWait cycles.
   assign stopped = error_q || failing_q || rewind_valid_q || |(slot_valid_q & slot_err_q);
-  assign issue = !aw_pending_q && !stopped && !restart && !off_moved_q && (outstanding_q < (SlotW + 1)'(Slots)) &&
+  assign issue = !aw_pending_q && !stopped && !restart_pend_q && !off_moved_q && (outstanding_q < (SlotW + 1)'(Slots)) &&
                  (unassigned_q != '0) && (beats_limit != '0) &&
                  ((unassigned_q >= BufCntW'(IssueBeats)) || (wait_q >= 4'(FlushWait)) ||
                   (BufCntW'(beats_limit) <= unassigned_q));
@@ -423,6 +433,10 @@ module gz_trace
         tail_q <= tail_q + 1'b1;
       end
 
+      // an error response in the cycle of a clear wins over the clear
+      if (err_clr_i) begin
+        error_q <= 1'b0;
+      end
       if (bvalid_i && bready_o) begin
         slot_done_q[SlotW'(bid_i)] <= 1'b1;
         if (bresp_i[1]) begin
@@ -456,13 +470,11 @@ module gz_trace
         failing_q <= 1'b0;
       end
 
-      if (err_clr_i) begin
-        error_q <= 1'b0;
+      if (rewind_valid_q && !error_q && outstanding_q == '0 && w_bursts_q == '0) begin
+        rewind_valid_q <= 1'b0;
       end
       if (restart) begin
         wrptr_q <= '0;
-      end
-      if (rewind_valid_q && !error_q && outstanding_q == '0 && w_bursts_q == '0) begin
         rewind_valid_q <= 1'b0;
       end
     end
