@@ -650,8 +650,13 @@ Token ring
   from the decision of its transaction until the engine has finished the
   job, and the positions of a dropped transaction are never needed.
 - A token is kept only when every position of its ring word that the token
-  would overwrite is no longer needed. A token that is not kept marks its
-  transaction as lost.
+  would overwrite is no longer needed. A token that is not kept before the
+  decision of its transaction marks the transaction as lost.
+- Tokens can trail their close record past the decision. A transaction that
+  passes the ring check keeps every later token, because its job holds the
+  oldest needed position at or before its first token. The engine still
+  waits for those tokens, also when the tokens of an earlier dropped
+  transaction are arriving in front of them.
 
 Decision
 ^^^^^^^^

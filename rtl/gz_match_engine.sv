@@ -56,6 +56,8 @@ module gz_match_engine
   `include "gz_assert.svh"
 
   localparam int unsigned OpDepth = 4;
+  localparam int unsigned LagW = 7;  // low position bits of the step wait
+  localparam int unsigned LagMax = 1 << (LagW - 1);  // receive count behind a job start
 
   // a + b == sum, modulo 2^PosW, without a carry chain. Every bit compares
   // the carry it needs with the carry that the bit below makes for that sum.
@@ -198,25 +200,41 @@ module gz_match_engine
     logic       ready;   // tokens in, room for the count, port free
   } ctx_step_t;
 
-  // A step waits while the ring position of one of its tokens equals the
-  // receive count. Each context tests pos + j == recv for j of 0 to 3 with
-  // carry-free compares, so no 32-bit subtract is built on this path.
+  // A step waits while the receive count lies between LagMax positions before
+  // its first token and its last token. The receive count can be behind the
+  // start of a job, because the tokens of a dropped transaction may still
+  // trail its close by up to 16 cycles when the next job is taken. The low
+  // LagW bits are subtracted and the upper bits are compared carry-free, so
+  // no 32-bit subtract is built on this path.
   function automatic ctx_step_t step_of(input logic valid, input job_kind_e kind,
                                         input logic [7:0] length_m1, input logic [5:0] step,
                                         input logic [PosW-1:0] pos, input logic [PosW-1:0] recv,
                                         input logic room, input logic c_write);
     ctx_step_t result;
     logic [8:0] left;  // tokens from this step to the end
+    logic [LagW:0] low_diff;  // borrow, then recv - pos in the low bits
+    logic [PosW-1:0] pos_high;
+    logic [PosW-1:0] recv_high;
+    logic high_equal;
+    logic high_up;
+    logic high_down;
+    logic high_same;
+    logic high_before;
     logic short_of;
     left = 9'(length_m1) + 9'd1 - 9'({step, 2'b00});
     result.last = (left <= 9'd4);
     result.tokens = result.last ? left[2:0] : 3'd4;
-    short_of = 1'b0;
-    for (int j = 0; j < 4; j++) begin
-      if ((3'(j) < result.tokens) && sum_equals(pos, PosW'(j), recv)) begin
-        short_of = 1'b1;
-      end
-    end
+
+    low_diff = {1'b0, recv[LagW-1:0]} - {1'b0, pos[LagW-1:0]};
+    pos_high = {pos[PosW-1:LagW], LagW'(0)};
+    recv_high = {recv[PosW-1:LagW], LagW'(0)};
+    high_equal = (pos_high == recv_high);
+    high_up = sum_equals(pos_high, PosW'(1 << LagW), recv_high);
+    high_down = sum_equals(recv_high, PosW'(1 << LagW), pos_high);
+    high_same = low_diff[LagW] ? high_up : high_equal;
+    high_before = low_diff[LagW] ? high_equal : high_down;
+    short_of = (high_same && (low_diff[LagW-1:0] < LagW'(result.tokens)))
+               || (high_before && low_diff[LagW-1]);
     result.ready = valid && !short_of && (!result.last || room)
                    && ((kind == JOB_STORE) || !c_write);
     return result;
@@ -735,14 +753,17 @@ module gz_match_engine
   // the step rules written plainly
   logic [8:0] step_left_ref;
   logic step_ready_ref;
+  logic signed [PosW-1:0] step_lag_ref;  // receive count minus the step position
 
   assign step_left_ref = 9'(ctx_job.length_m1) + 9'd1 - 9'({ctx_step, 2'b00});
-  assign step_ready_ref = ((recv_i - step_pos) >= PosW'(step_tokens)) && (!step_last || op_room)
+  assign step_lag_ref = signed'(recv_i - step_pos);
+  assign step_ready_ref = (step_lag_ref >= signed'(PosW'(step_tokens))) && (!step_last || op_room)
                           && ((ctx_kind == JOB_STORE) || !step_c_write);
 
   `GZ_ASSERT(a_step_last, ctx_valid |-> (step_last == (step_left_ref <= 9'd4)))
   `GZ_ASSERT(a_step_tokens, ctx_valid |-> (9'(step_tokens) == (step_last ? step_left_ref : 9'd4)))
   `GZ_ASSERT(a_step_ready, ctx_valid |-> (step_ready == step_ready_ref))
+  `GZ_ASSERT(a_step_lag, ctx_valid |-> (step_lag_ref >= -signed'(PosW'(LagMax))))
 `endif
 
 endmodule

@@ -11,7 +11,7 @@ module gz_match_ring
     input logic tok_first_i,
     input logic [PosW-1:0] tail_i,  // oldest position still needed
     output logic [PosW-1:0] recv_o,  // next token position
-    output logic [(1<<SeqW)-1:0] lost_o,  // per transaction, a token was discarded
+    output logic [(1<<SeqW)-1:0] lost_o,  // per transaction, a token was discarded before its decision
     input logic decided_i,  // the decision of transaction seq_i was made
     input logic [SeqW-1:0] decided_seq_i,
     input logic rd_req_i,
@@ -29,6 +29,8 @@ module gz_match_ring
   logic [PosW-1:0] recv_q;
   logic [SeqW-1:0] seq_q;
   logic [(1<<SeqW)-1:0] lost_q;
+  logic [(1<<SeqW)-1:0] open_q;  // first token in, decision not made
+  logic [(1<<SeqW)-1:0] early_q;  // decision made, first token not in
   logic [TokPerWord-1:0][TokW-1:0] buf_q;
   logic wb_valid_q;
   logic [RingWordW-1:0] wb_word_q;
@@ -47,26 +49,45 @@ module gz_match_ring
   assign accept = (ahead <= PosW'(RingTokens));
   assign word_done = tok_valid_i && accept && (recv_q[2:0] == 3'd7);
 
+  // TRANSACTION ORDER
+  // Tokens trail their close by up to 16 cycles, so a decision can come
+  // before the first token of its transaction. A lost flag therefore counts
+  // only between the first token and the decision. A transaction decided
+  // first needs no flag, because its job holds the tail at or before its
+  // start and every later token is kept. Refused tokens of a dropped
+  // transaction then never reach the decision eight transactions later.
+  logic [SeqW-1:0] seq_next;
+  logic first_decided;
+
+  assign seq_next = seq_q + SeqW'(1);
+  assign first_decided = early_q[seq_next] || (decided_i && (decided_seq_i == seq_next));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      recv_q <= '0;
-      seq_q  <= '1;
-      lost_q <= '0;
+      recv_q  <= '0;
+      seq_q   <= '1;
+      lost_q  <= '0;
+      open_q  <= '0;
+      early_q <= '0;
     end else if (clear_i) begin
-      recv_q <= '0;
-      seq_q  <= '1;
-      lost_q <= '0;
+      recv_q  <= '0;
+      seq_q   <= '1;
+      lost_q  <= '0;
+      open_q  <= '0;
+      early_q <= '0;
     end else begin
-      // A flag is cleared at its decision, because the tokens of a later
-      // transaction with the same number may come after its own decision.
       if (decided_i) begin
-        lost_q[decided_seq_i] <= 1'b0;
+        open_q[decided_seq_i]  <= 1'b0;
+        early_q[decided_seq_i] <= !open_q[decided_seq_i];
       end
       if (tok_valid_i) begin
         recv_q <= recv_q + PosW'(1);
         if (tok_first_i) begin
-          seq_q <= seq_q + SeqW'(1);
-          lost_q[seq_q+SeqW'(1)] <= !accept;
+          seq_q <= seq_next;
+          lost_q[seq_next] <= !accept;
+          open_q[seq_next] <= !first_decided;
+          // also clears the early flag that a decision in this cycle sets
+          early_q[seq_next] <= 1'b0;
         end else if (!accept) begin
           lost_q[seq_q] <= 1'b1;
         end
@@ -190,11 +211,14 @@ module gz_match_ring
   end
 
   assign recv_o = recv_q;
-  assign lost_o = lost_q;
+  assign lost_o = lost_q & open_q;
   assign busy_o = wb_valid_q;
 
   // ASSERTIONS
   `GZ_ASSERT(a_read_in_ring, rd_req_i |-> ((rd_pos_i - tail_i) < PosW'(RingTokens)))
   `GZ_ASSERT_MUTEX(a_one_bank_write, bank_we[0], bank_we[1])
+  `GZ_ASSERT(a_order_flags, (open_q & early_q) == '0)
+  `GZ_ASSERT(a_first_once, tok_valid_i && tok_first_i |-> !open_q[seq_next])
+  `GZ_ASSERT(a_decide_once, decided_i |-> !early_q[decided_seq_i])
 
 endmodule

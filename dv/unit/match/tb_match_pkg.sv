@@ -91,6 +91,28 @@ package tb_match_pkg;
       return close_at;
     endfunction
 
+    // as add, with the close exactly trail cycles before the last token, or
+    // two cycles after the previous close if that is later
+    function int add_trailing(txn_c t, int gap, int trail);
+      int start;
+      int close_at;
+      close_slot_t c;
+      start = tok_cursor + gap;
+      foreach (t.tokens[i]) begin
+        toks[start+i] = '{tok: t.tokens[i], first: (i == 0)};
+      end
+      tok_cursor = start + t.tokens.size();
+      close_at   = start + t.tokens.size() - 1 - trail;
+      if (close_at < last_close + 2) close_at = last_close + 2;
+      c.txn = t;
+      c.signature = t.signature(sig_bits);
+      closes[close_at] = c;
+      last_close = close_at;
+      if (close_at > last_cycle) last_cycle = close_at;
+      if (tok_cursor > last_cycle) last_cycle = tok_cursor;
+      return close_at;
+    endfunction
+
     // tokens with no close record, then the abandon pulse
     function void add_abandoned(txn_c t, int gap);
       int start;

@@ -354,6 +354,31 @@ task automatic test_saturate();
   if (sat_evts.size() == 1 && sat_evts[0] != index) fail("saturation record index");
 endtask
 
+task automatic test_drop_trail();
+  // The pool is filled to 63 free chunks. A 256-token close is then dropped
+  // for the pool while its last tokens still trail it, and one-token closes
+  // follow two cycles apart, so their tokens come after their decisions.
+  int trails[4] = '{16, 12, 8, 4};
+  int pool_drops;
+  start_phase();
+  for (int i = 0; i < 31; i++) void'(sched.add(fresh_txn(256), 1));
+  void'(sched.add(fresh_txn(4), 1));
+  run_schedule();
+  wait_idle();
+  if (int'(stat.pool_free) != 63) fail($sformatf("pool free %0d after the fill", stat.pool_free));
+  foreach (trails[r]) begin
+    start_phase();
+    void'(sched.add_trailing(fresh_txn(256), 1, trails[r]));
+    for (int i = 0; i < 12; i++) void'(sched.add_trailing(fresh_txn(1), 1, trails[r]));
+    run_schedule();
+    wait_idle();
+  end
+  pool_drops = drop_seen[4];
+  final_checks(0);
+  if (pool_drops != 4) fail($sformatf("%0d pool drops, expected 4", pool_drops));
+  if (drop_seen[1] + drop_seen[2] + drop_seen[3] != 0) fail("drop other than the pool");
+endtask
+
 task automatic run_test(string name);
   $display("tb_match: test %s, SigBits %0d", name, SigBits);
   case (name)
@@ -366,6 +391,7 @@ task automatic run_test(string name);
     "jobq": test_jobq();
     "drops": test_drops();
     "saturate": test_saturate();
+    "drop_trail": test_drop_trail();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
