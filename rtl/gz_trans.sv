@@ -253,22 +253,39 @@ module gz_trans
   assign info10  = info_q[S10];
   assign known10 = res10_q.valid && !res10_q.fail && !res10_q.inserted;
 
+  // Every merge source is incremented in parallel and the select comes last, so the
+  // 48-bit increment is off the path from the count RAM and the index compares.
+  logic [CountW-1:0] base10_inc;
+  logic              base10_near;
+
   always_comb begin
     base10 = raw10_q;
+    base10_inc = sat_inc(raw10_q);
+    base10_near = (raw10_q == CountMax - CountW'(1));
     if (hist_b_q.valid && (hist_b_q.index == res10_q.index)) begin
       base10 = hist_b_q.value;
+      base10_inc = sat_inc(hist_b_q.value);
+      base10_near = (hist_b_q.value == CountMax - CountW'(1));
     end
     if (hist_a_q.valid && (hist_a_q.index == res10_q.index)) begin
       base10 = hist_a_q.value;
+      base10_inc = sat_inc(hist_a_q.value);
+      base10_near = (hist_a_q.value == CountMax - CountW'(1));
     end
     if (wb_q.valid && (wb_q.index == res10_q.index)) begin
       base10 = wb_q.value;
+      base10_inc = sat_inc(wb_q.value);
+      base10_near = (wb_q.value == CountMax - CountW'(1));
     end
     if (port.valid && (port.index == res10_q.index)) begin
       base10 = port.value;
+      base10_inc = sat_inc(port.value);
+      base10_near = (port.value == CountMax - CountW'(1));
     end
     if (res10_q.inserted) begin
       base10 = '0;
+      base10_inc = CountW'(1);
+      base10_near = 1'b0;
     end
   end
 
@@ -297,8 +314,8 @@ module gz_trans
         end else begin
           w1_d.valid = 1'b1;
           w1_d.index = res10_q.index;
-          w1_d.value = sat_inc(base10);
-          sat10 = (base10 == CountMax - CountW'(1));
+          w1_d.value = base10_inc;
+          sat10 = base10_near;
         end
       end
 
@@ -310,8 +327,8 @@ module gz_trans
         end else begin
           run_active_d = 1'b1;
           run_index_d = res10_q.index;
-          run_value_d = sat_inc(base10);
-          sat10 = (base10 == CountMax - CountW'(1));
+          run_value_d = base10_inc;
+          sat10 = base10_near;
         end
       end
 
