@@ -352,6 +352,16 @@ module gz_trig
 
   logic trans_src_raised;
   assign trans_src_raised = trans_src_i.new_trans || trans_src_i.forbidden || trans_src_i.trans_sat;
+
+  // The look-back checks skip the cycles whose history reaches back before a reset.
+  logic [4:0] since_reset_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != '1) begin
+      since_reset_q <= since_reset_q + 5'd1;
+    end
+  end
 `endif
 
   `GZ_ASSERT_INIT(a_stage_order,
@@ -363,8 +373,10 @@ module gz_trig
   `GZ_ASSERT(a_txn_aligned, txn_al.valid |-> dict_al.valid)
   `GZ_ASSERT(a_dict_src_valid, (dict_src_i.new_state || dict_src_i.state_sat) |-> dict_src_i.valid)
   `GZ_ASSERT(a_trans_src_valid, trans_src_raised |-> trans_src_i.valid)
-  `GZ_ASSERT(a_trans_follows_dict, trans_src_i.valid == $past(dict_src_i.valid, TransLag))
-  `GZ_ASSERT(a_txn_follows_dict, txn_src_i.valid |-> $past(dict_src_i.valid, TxnLag))
+  `GZ_ASSERT(a_trans_follows_dict,
+             (since_reset_q > 5'(TransLag)) |-> trans_src_i.valid == $past(dict_src_i.valid, TransLag))
+  `GZ_ASSERT(a_txn_follows_dict,
+             (since_reset_q > 5'(TxnLag)) && txn_src_i.valid |-> $past(dict_src_i.valid, TxnLag))
 
   // trigger
   `GZ_ASSERT(a_trig_scheduled, $rose(trig_o) |-> $past(fire && chan_free))
