@@ -38,7 +38,7 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test elab synth versions clean
+.PHONY: ci lint lint-verilator lint-slang test elab synth versions clean coverage formal mutants
 
 ci: lint test elab
 
@@ -65,6 +65,20 @@ lint-slang:
 test:
 	$(PYTHON) dv/model/run_selftest.py
 	$(PYTHON) scripts/run_tests.py -j $(JOBS)
+
+# MUTANTS
+# Units whose own tests pass; only their rows of the mutant table run.
+MUTANT_UNITS ?=
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" -j $(JOBS)
+
+# COVERAGE AND FORMAL
+coverage:
+	$(PYTHON) scripts/coverage.py -j $(JOBS)
+
+formal:
+	$(PYTHON) dv/formal/run_formal.py -j $(JOBS)
 
 # ELABORATION CHECK
 elab:

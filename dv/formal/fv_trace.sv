@@ -1,0 +1,435 @@
+// Harness for gz_trace against an unconstrained AXI subordinate and legal software.
+module fv_trace
+  import gz_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [63:0] free_i
+);
+
+  `include "gz_assert.svh"
+
+  localparam int unsigned AxiAddrW = 16;
+  localparam int unsigned AxiIdW = 2;
+  localparam int unsigned Ids = 4;
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueuePtrW = 3;
+  localparam int unsigned BeatBytes = 16;
+
+  // DUT PORTS
+  trace_cfg_t                cfg;
+  logic                      err_clr;
+  logic                      evt_pop;
+  logic                      evt_empty;
+  logic                      evt_data_valid_q;
+  logic                      swp_valid_q;
+  logic                      swp_ready;
+  logic       [  AxiIdW-1:0] awid;
+  logic       [AxiAddrW-1:0] awaddr;
+  logic       [         7:0] awlen;
+  logic                      awvalid;
+  logic                      awready;
+  logic       [    RecW-1:0] wdata;
+  logic                      wlast;
+  logic                      wvalid;
+  logic                      wready;
+  logic       [  AxiIdW-1:0] bid;
+  logic       [         1:0] bresp;
+  logic                      bvalid;
+  logic                      bready;
+  logic                      idle;
+  logic                      error;
+  logic       [        31:0] wrptr;
+
+  // SOFTWARE
+  // Base, size and watermark are taken in reset and then held; the read pointer
+  // is zero while the writer is disabled and advances only over unread records.
+  logic       [AxiAddrW-1:0] base_q;
+  logic       [        31:0] size_q;
+  logic       [        31:0] wmark_q;
+  logic                      enable_q;
+  logic       [        31:0] rdptr_q;
+  logic                      enable_toggle;
+
+  assign enable_toggle = &free_i[13:10];
+
+  // Enabling the writer while an error is pending loses the restart, a known issue,
+  // so the main run enables only without an error.
+  logic enable_ok;
+`ifdef FV_RESTART_ERROR
+  assign enable_ok = 1'b1;
+`else
+  assign enable_ok = !error;
+`endif
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      base_q  <= {free_i[27:16], 4'h0};
+      size_q  <= 32'd256 + {19'd0, free_i[36:28], 4'h0};
+      wmark_q <= {20'd0, free_i[44:37], 4'h0};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      rdptr_q  <= '0;
+    end else begin
+      if (enable_toggle && (enable_q || idle && enable_ok)) begin
+        enable_q <= !enable_q;
+      end
+      if (!enable_q) begin
+        rdptr_q <= '0;
+      end else if (free_i[14] && rdptr_q != wrptr) begin
+        rdptr_q <= (rdptr_q + BeatBytes == size_q) ? '0 : rdptr_q + BeatBytes;
+      end
+    end
+  end
+
+  always_comb begin
+    cfg        = '0;
+    cfg.enable = enable_q;
+    cfg.base   = 48'(base_q);
+    cfg.size   = size_q;
+    cfg.rdptr  = rdptr_q;
+    cfg.wmark  = wmark_q;
+  end
+
+  // TRACE_ERR_CLR is refused unless the error is set. A clear in the cycle of a
+  // new error response loses that error, a known issue, so the main run leaves it out.
+`ifdef FV_CLEAR_RACE
+  assign err_clr = free_i[9] && error;
+`else
+  assign err_clr = free_i[9] && error && !(bvalid && bready && bresp[1]);
+`endif
+
+  // RECORD SOURCES
+  // Event data follow a pop by one cycle; a sweep record waits for its ready.
+  assign evt_empty = free_i[7];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_data_valid_q <= 1'b0;
+      swp_valid_q <= 1'b0;
+    end else begin
+      evt_data_valid_q <= evt_pop;
+      if (swp_valid_q && swp_ready) begin
+        swp_valid_q <= 1'b0;
+      end else if (free_i[8]) begin
+        swp_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  gz_trace #(
+      .AxiAddrW(AxiAddrW),
+      .AxiIdW  (AxiIdW)
+  ) u_dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .err_clr_i       (err_clr),
+      .evt_pop_o       (evt_pop),
+      .evt_empty_i     (evt_empty),
+      .evt_data_valid_i(evt_data_valid_q),
+      .evt_data_i      ('0),
+      .swp_valid_i     (swp_valid_q),
+      .swp_ready_o     (swp_ready),
+      .swp_data_i      ('0),
+      .awid_o          (awid),
+      .awaddr_o        (awaddr),
+      .awlen_o         (awlen),
+      .awvalid_o       (awvalid),
+      .awready_i       (awready),
+      .wdata_o         (wdata),
+      .wlast_o         (wlast),
+      .wvalid_o        (wvalid),
+      .wready_i        (wready),
+      .bid_i           (bid),
+      .bresp_i         (bresp),
+      .bvalid_i        (bvalid),
+      .bready_o        (bready),
+      .idle_o          (idle),
+      .error_o         (error),
+      .resp_o          (),
+      .full_o          (),
+      .err_pulse_o     (),
+      .wmark_pulse_o   (),
+      .wrptr_o         (wrptr),
+      .lost_o          ()
+  );
+
+  // SUBORDINATE
+  // Ready signals are free. A response may come for any burst whose AW and last
+  // W beat were taken, in any order; it is held until bready.
+  logic                              aw_fire;
+  logic                              w_fire;
+  logic                              b_fire;
+  logic [QueueDepth-1:0][AxiIdW-1:0] wq_id_q;  // bursts awaiting data, in AW order
+  logic [QueueDepth-1:0][       4:0] wq_beats_q;
+  logic [ QueuePtrW-1:0]             wq_rd_q;
+  logic [ QueuePtrW-1:0]             wq_wr_q;
+  logic [   QueuePtrW:0]             wq_count_q;
+  logic [           4:0]             w_sent_q;  // beats of the head burst sent
+  logic [       Ids-1:0][       2:0] b_owed_q;  // bursts per ID whose response may come
+  logic                              b_hold_q;
+  logic [    AxiIdW-1:0]             b_hold_id_q;
+  logic [           1:0]             b_hold_resp_q;
+  logic [    AxiIdW-1:0]             b_pick;
+
+  assign awready = free_i[0];
+  assign wready  = free_i[1];
+  assign b_pick  = free_i[4:3];
+
+  // Errors are one response in eight, so long error-free runs occur in simulation.
+  always_comb begin
+    if (b_hold_q) begin
+      bvalid = 1'b1;
+      bid    = b_hold_id_q;
+      bresp  = b_hold_resp_q;
+    end else begin
+      bvalid = free_i[2] && (b_owed_q[b_pick] != '0);
+      bid    = b_pick;
+      bresp  = {&free_i[47:45], free_i[48]};
+    end
+  end
+
+  assign aw_fire = awvalid && awready;
+  assign w_fire  = wvalid && wready;
+  assign b_fire  = bvalid && bready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_id_q       <= '0;
+      wq_beats_q    <= '0;
+      wq_rd_q       <= '0;
+      wq_wr_q       <= '0;
+      wq_count_q    <= '0;
+      w_sent_q      <= '0;
+      b_owed_q      <= '0;
+      b_hold_q      <= 1'b0;
+      b_hold_id_q   <= '0;
+      b_hold_resp_q <= '0;
+    end else begin
+      if (aw_fire) begin
+        wq_id_q[wq_wr_q]    <= awid;
+        wq_beats_q[wq_wr_q] <= 5'(awlen) + 5'd1;
+        wq_wr_q             <= wq_wr_q + 1'b1;
+      end
+      if (w_fire) begin
+        if (wlast) begin
+          w_sent_q <= '0;
+          wq_rd_q  <= wq_rd_q + 1'b1;
+        end else begin
+          w_sent_q <= w_sent_q + 5'd1;
+        end
+      end
+      wq_count_q <= wq_count_q + (QueuePtrW + 1)'(aw_fire) - (QueuePtrW + 1)'(w_fire && wlast);
+
+      for (int id = 0; id < Ids; id++) begin
+        b_owed_q[id] <= b_owed_q[id] +
+                        3'(w_fire && wlast && wq_id_q[wq_rd_q] == AxiIdW'(id)) -
+                        3'(b_fire && bid == AxiIdW'(id));
+      end
+      b_hold_q      <= bvalid && !bready;
+      b_hold_id_q   <= bid;
+      b_hold_resp_q <= bresp;
+    end
+  end
+
+  // SHADOW OF ISSUED BURSTS
+  // A burst is new when awvalid rises; it is kept under its ID until it retires.
+  logic                    awvalid_prev_q;
+  logic                    new_burst;
+  logic [AxiIdW-1:0]       next_id_q;
+  logic [   Ids-1:0]       sh_valid_q;
+  logic [   Ids-1:0]       sh_answered_q;
+  logic [   Ids-1:0]       sh_okay_q;
+  logic [   Ids-1:0][31:0] sh_offset_q;
+  logic [   Ids-1:0][ 4:0] sh_beats_q;
+  logic [AxiIdW-1:0]       head_q;
+  logic                    poison_q;  // a failed burst retired in this run
+  logic [      31:0]       wrptr_prev_q;
+  logic                    restart_prev_q;
+  logic                    enable_prev_q;
+  logic [       2:0]       stall_q;  // cycles an okay head has waited
+  logic                    head_ok;
+  logic                    head_fail;
+  logic                    advance;
+  logic [      31:0]       head_end;
+  logic [      31:0]       aw_offset;
+  logic [      12:0]       aw_page_end;
+  logic [      31:0]       aw_end;
+  logic [       3:0]       aw_outstanding_q;  // AW taken, response not yet
+  logic                    blocked_q;  // an error response was seen
+  logic                    cleared_q;  // and software has cleared it since
+  logic                    blocked_prev_q;
+  logic [   Ids-1:0]       sh_valid_d;
+  logic                    restarted_q;  // enabled, no burst issued since
+
+  assign new_burst = awvalid && !awvalid_prev_q;
+  assign head_ok = sh_valid_q[head_q] && sh_answered_q[head_q] && sh_okay_q[head_q] && !poison_q;
+  assign head_fail = sh_valid_q[head_q] && sh_answered_q[head_q] && (!sh_okay_q[head_q] || poison_q);
+  assign head_end = (sh_offset_q[head_q] + 32'(sh_beats_q[head_q]) * BeatBytes == size_q) ? '0 :
+                    sh_offset_q[head_q] + 32'(sh_beats_q[head_q]) * BeatBytes;
+  assign advance = (wrptr != wrptr_prev_q) && !restart_prev_q;
+  assign aw_offset = 32'(AxiAddrW'(awaddr - base_q));
+  assign aw_page_end = {1'b0, awaddr[11:0]} + {1'b0, awlen, 4'h0} + 13'd16;
+  assign aw_end = aw_offset + {20'd0, awlen, 4'h0} + 32'd16;
+
+  always_comb begin
+    sh_valid_d = sh_valid_q;
+    if (advance || head_fail) begin
+      sh_valid_d[head_q] = 1'b0;
+    end
+    if (new_burst) begin
+      sh_valid_d[awid] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awvalid_prev_q   <= 1'b0;
+      next_id_q        <= '0;
+      sh_valid_q       <= '0;
+      sh_answered_q    <= '0;
+      sh_okay_q        <= '0;
+      sh_offset_q      <= '0;
+      sh_beats_q       <= '0;
+      head_q           <= '0;
+      poison_q         <= 1'b0;
+      wrptr_prev_q     <= '0;
+      restart_prev_q   <= 1'b0;
+      enable_prev_q    <= 1'b0;
+      stall_q          <= '0;
+      aw_outstanding_q <= '0;
+      blocked_q        <= 1'b0;
+      cleared_q        <= 1'b0;
+      blocked_prev_q   <= 1'b0;
+      restarted_q      <= 1'b0;
+    end else begin
+      awvalid_prev_q <= awvalid;
+      wrptr_prev_q   <= wrptr;
+      enable_prev_q  <= enable_q;
+      restart_prev_q <= enable_q && !enable_prev_q;
+      blocked_prev_q <= blocked_q;
+      if (enable_q && !enable_prev_q) begin
+        restarted_q <= 1'b1;
+      end else if (new_burst) begin
+        restarted_q <= 1'b0;
+      end
+      sh_valid_q <= sh_valid_d;
+
+      if (new_burst) begin
+        next_id_q           <= next_id_q + 1'b1;
+        sh_answered_q[awid] <= 1'b0;
+        sh_okay_q[awid]     <= 1'b0;
+        sh_offset_q[awid]   <= aw_offset;
+        sh_beats_q[awid]    <= 5'(awlen) + 5'd1;
+      end
+      if (b_fire) begin
+        sh_answered_q[bid] <= 1'b1;
+        sh_okay_q[bid]     <= !bresp[1];
+      end
+      if (advance || head_fail) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (sh_valid_d == '0) begin
+        poison_q <= 1'b0;
+      end else if (head_fail) begin
+        poison_q <= 1'b1;
+      end
+      stall_q <= (head_ok && !advance) ? stall_q + 3'd1 : '0;
+
+      aw_outstanding_q <= aw_outstanding_q + 4'(aw_fire) - 4'(b_fire);
+
+      // The set wins over a clear in the same cycle.
+      if (b_fire && bresp[1]) begin
+        blocked_q <= 1'b1;
+        cleared_q <= 1'b0;
+      end else if (blocked_q) begin
+        if (err_clr) begin
+          cleared_q <= 1'b1;
+        end
+        if (cleared_q && (sh_valid_q & ~sh_answered_q) == '0 && wq_count_q == '0) begin
+          blocked_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // PROOF FORM
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // reach of the bounded run
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      r_four_out : cover (aw_outstanding_q == 4'(Ids));
+      r_error : cover (blocked_q);
+      r_resume : cover (new_burst && !blocked_q && cleared_q);
+      r_advance : cover (advance);
+    end
+  end
+`endif
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // outstanding and burst shape
+      p_aw_max_four : assert (!awvalid || aw_outstanding_q < 4'(Ids));
+      p_aw_4k : assert (!awvalid || aw_page_end <= 13'd4096);
+      p_aw_buffer_end : assert (!awvalid || aw_end <= size_q);
+      p_aw_len : assert (!awvalid || awlen < 8'd16);
+      p_aw_id_in_turn : assert (!new_burst || awid == next_id_q);
+      p_aw_id_free : assert (!new_burst || !sh_valid_q[awid]);
+
+      // write data against the AW lengths
+      p_w_after_aw : assert (!w_fire || wq_count_q != '0);
+      p_w_last : assert (!w_fire || wlast == (w_sent_q + 5'd1 == wq_beats_q[wq_rd_q]));
+      p_w_idle : assert (!idle || (wq_count_q == '0 && w_sent_q == '0));
+      p_wq_room : assert (wq_count_q <= (QueuePtrW + 1)'(Ids));
+
+      // write pointer in issue order over okay bursts
+      p_wrptr_okay : assert (!advance || head_ok);
+      p_wrptr_from : assert (!advance || wrptr_prev_q == sh_offset_q[head_q]);
+      p_wrptr_to : assert (!advance || wrptr == head_end);
+      p_wrptr_restart : assert (!restart_prev_q || wrptr == '0);
+      p_wrptr_moves : assert (stall_q < 3'd4);
+      p_restart_offset : assert (!(new_burst && restarted_q) || aw_offset == '0);
+
+      // stop after an error
+      p_stop_after_error : assert (!new_burst || !blocked_prev_q);
+      p_error_flag : assert (!blocked_q || cleared_q || error);
+    end
+  end
+
+  // SIMULATION FORM
+  `GZ_ASSERT(a_aw_max_four, awvalid |-> aw_outstanding_q < 4'(Ids))
+  `GZ_ASSERT(a_aw_4k, awvalid |-> 13'(awaddr[11:0]) + 13'({awlen, 4'h0}) + 13'd16 <= 13'd4096)
+  `GZ_ASSERT(a_aw_buffer_end, awvalid |-> aw_offset + 32'({awlen, 4'h0}) + 32'd16 <= size_q)
+  `GZ_ASSERT(a_aw_id_in_turn, $rose(awvalid) |-> awid == next_id_q)
+  `GZ_ASSERT(a_w_after_aw, wvalid && wready |-> wq_count_q != '0)
+  `GZ_ASSERT(a_w_last, wvalid && wready |-> wlast == (w_sent_q + 5'd1 == wq_beats_q[wq_rd_q]))
+  `GZ_ASSERT(a_w_idle, idle |-> wq_count_q == '0 && w_sent_q == '0)
+  `GZ_ASSERT(a_wrptr_okay, !$stable(wrptr) && !restart_prev_q |-> head_ok)
+  `GZ_ASSERT(a_wrptr_step, !$stable(wrptr) && !restart_prev_q |-> $past(wrptr)
+                           == sh_offset_q[head_q] && wrptr == head_end)
+  `GZ_ASSERT(a_wrptr_moves, head_ok |-> ##[0:3] !$stable(wrptr))
+  `GZ_ASSERT(a_restart_offset, $rose(awvalid) && restarted_q |-> aw_offset == '0)
+  `GZ_ASSERT(a_stop_after_error, $rose(awvalid) |-> !$past(blocked_q))
+  `GZ_ASSERT(a_error_flag, blocked_q && !cleared_q |-> error)
+  `GZ_COVER(c_four_out, aw_outstanding_q == 4'(Ids))
+  `GZ_COVER(c_error_then_resume, $fell(blocked_q))
+  `GZ_COVER(c_wrap, advance && wrptr == '0)
+
+endmodule
