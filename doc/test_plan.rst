@@ -123,3 +123,288 @@ depth, runaway cuts, narrow signature), ``match_*`` (job queue, engine,
 collisions, drops, arbitration), ``trig_unit`` and ``regs_unit``. The model
 itself has a self-test with two replays in Python (``dv/model``), run first
 by ``make test``.
+
+Coverage and formal
+-------------------
+
+Formal proofs
+~~~~~~~~~~~~~
+
+We prove with SymbiYosys the properties that random simulation reaches least
+often, on the shared FIFO and the protocol-facing units. Each proof has a
+harness in ``dv/formal`` that drives the unit from free inputs through a
+legal environment. The harness states every property twice: as an immediate
+assertion for the prover, and as a concurrent assertion that the simulator
+runs from random stimulus (two seeds of 20,000 cycles, with resets in
+mid-traffic). ``make formal`` runs both, in about six minutes on eight
+cores. A failed, errored or undecided proof fails it, unless
+``dv/formal/known_issues.txt`` lists it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Result
+     - Properties
+   * - ``gz_fifo``
+     - Depth 3 and 4, data are 4-bit sequence numbers
+     - full proof (PDR)
+     - the head is always the next number pushed, so nothing is lost,
+       duplicated or reordered; the count equals pushes minus pops; valid and
+       ready follow the count
+   * - ``gz_trig``
+     - as built, event RAM macro cut out (its data are free)
+     - full proof (PDR)
+     - ``trig_o`` rises only when ``trig_o`` and ``trig_ack_i`` were low in
+       the cycle before; every fire is raised or merged, never both, and
+       nothing else raises or merges; ``TRIG_MERGED`` counts every merge;
+       ``trig_o`` holds until an acknowledge and falls on it
+   * - ``gz_sweep``
+     - as built
+     - full proof (PDR)
+     - a port request keeps its index until its acknowledge; each
+       acknowledge goes to exactly one of the register file and the sweep,
+       at that requester's index; the sweep uses one port at a time; a
+       waiting register-file read sees at most one sweep read on its port
+   * - ``gz_trace``
+     - 16-bit AXI address, 2-bit ID, ``TRACE_SIZE`` 256 to 8,432 bytes, any
+       aligned base
+     - bounded, depth 25
+     - at most four AW outstanding; no burst crosses 4 KB or the buffer end;
+       IDs 0 to 3 in turn, never reused while outstanding; W beats only
+       after their AW and WLAST exactly on the last beat of each AW length;
+       ``TRACE_WRPTR`` moves only over the oldest burst, once it and every
+       earlier burst of the run came back OKAY, from its start to its end
+       and within four cycles; after an enable, ``TRACE_WRPTR`` reads zero
+       and the next burst starts at offset zero; no new burst after an error
+       response until ``TRACE_ERR_CLR`` and every earlier burst has sent its
+       data and answered; ``TRACE_STATUS.error`` stays set until cleared
+
+The trace writer's subordinate takes AW and W at will and answers any burst
+whose AW and last W beat it has taken, in any order and with any response,
+holding B until ``bready``. Software keeps base and size from reset, holds
+``TRACE_RDPTR`` at zero while the writer is disabled, advances it over unread
+bytes, enables the writer only while it is idle, and issues
+``TRACE_ERR_CLR`` only while the error is set. The main run also leaves out
+an enable while the error is set and a clear in the cycle of an error
+response, because both fail (see below).
+
+A cover run of the same harness reaches the first error response at step 10,
+the first pointer advance at 11, a resume after a cleared error at 14 and
+four bursts outstanding at 23, so the depth of 25 includes four outstanding
+bursts by two cycles only. A single longer run, outside ``make formal``, found
+no failure through step 30 and was stopped after 50 minutes. A PDR run on the trace writer was stopped after
+20 minutes at frame 16 without an answer, so it is not part of ``make
+formal``.
+
+The two sequences left out run as tasks of their own, which are expected
+to fail:
+
+- ``trace:clear_race`` (counterexample at step 18). Burst 0 is answered
+  SLVERR, which sets the error. Burst 1 is answered SLVERR in the cycle of
+  ``TRACE_ERR_CLR``. Expected: ``TRACE_STATUS.error`` stays set, as a
+  hardware set wins over a clear elsewhere in the block. Seen: the error
+  reads zero, and writing resumes without a clear for the second error.
+- ``trace:restart_error`` (counterexample at step 24). Burst 0 at offset 0 is
+  answered OKAY and burst 1 at offset 0x10 SLVERR. Software disables the
+  writer, then enables it while the error is set and clears the error.
+  Expected: the next burst starts at offset zero. Seen: it starts at 0x10,
+  while ``TRACE_WRPTR`` reads zero and later advances over bytes that were
+  never written.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` builds every Verilator testbench of ``tests.txt`` with line
+and cover-point coverage, runs its Verilator tests (known issues included),
+merges the results with ``verilator_coverage`` and reports lines and branches
+per RTL file in ``build/coverage/report.txt``, with every cover point and
+every uncovered line. It fails below 90% of lines or of branches, on a cover
+point never hit, on a test that wrote no data, or when a source changed
+during the run. ``dv/coverage/exclusions.txt`` lists what is left out, each
+with its reason. Only the macro simulation models are excluded.
+
+The last ``make coverage`` ran 94 Verilator tests in about three minutes and
+measured 98.8% of lines (2,866 of 2,900) and 98.0% of branches (813 of
+830). The files below 95% in either measure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+     - What is missed
+   * - ``gz_sweep.sv``
+     - 80.2%
+     - 88.2%
+     - no test sweeps the directory table, so directory and chunk records
+       are never written. The branches that end in ``return`` in the two
+       functions (port owner, next index) show no hits, although the
+       functions' entry counts exceed their other branches by about 260,000
+       and 8, so Verilator appears to count such a branch after its return;
+       they are left in as misses
+   * - ``gz_regs.sv``
+     - 100%
+     - 84.6%
+     - four branches
+   * - ``gz_comp.sv``
+     - 100%
+     - 89.3%
+     - three branches
+   * - ``gz_ctrl.sv``
+     - 92.3%
+     - 100%
+     - four lines
+   * - ``gz_hash_pkg.sv``
+     - 66.7%
+     - none
+     - four lines of the hash functions
+
+Every cover point is hit except ``c_state_sat`` in ``gz_dict.sv``. A state
+count is 48 bits wide and cannot be preloaded, so no test saturates one, and
+``make coverage`` fails on this point until a test does.
+
+Mutants
+-------
+
+We plant one-line faults in copies of the RTL to see whether the tests
+notice them. These faults are deliberate test bugs. Each one is applied to a
+copy of the tree under ``build/mutants/`` and never becomes a switch in the
+product.
+
+``scripts/mutants.py draw`` picks lines with ``shuf`` (seeded, so a draw can
+be repeated) from the committed unit RTL, leaving out packages, macro models,
+simulation-only code, reset conditions and the reset values of data
+registers. Half of the lines are control logic (conditions, case items,
+valid, ready, pointer, counter and state registers) and half are datapath.
+Each line gets one fault from a fixed list:
+
+- invert a condition
+- swap ``==`` and ``!=``, ``<`` and ``<=``, ``&`` and ``|``, ``+`` and ``-``
+- change a constant to its value plus one, or to zero
+- drop a term of an AND or an OR
+- swap the two arms of a mux
+- move a constant index by one
+
+The rows go into ``dv/mutants/table.csv`` with the old text, the new text and
+the test that should catch the fault, which is the unit's own test where the
+unit has one. The table is committed before any run. Later draws only add
+rows, and a row leaves only when its mutant does not build or its line is
+gone.
+
+``scripts/mutants.py run`` runs every named test once without a fault, then
+runs each row in its own copy. A line that has moved since the draw is
+followed through the edits. A mutant is killed when its test ends with TEST
+FAILED, an ``$error`` or a failed assertion, the cycle watchdogs included. A
+build error or a wall-clock time-out is no kill. A row whose line is gone or
+whose mutant does not build is reported and not counted. The run fails on any
+other row without a verdict, and on a survivor unless the row's status reads
+``equivalent:`` with the proof or ``waived:`` with a reason. At most two rows
+may be waived.
+
+``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``. A
+unit joins that list, and so CI, in the change where its own tests first
+pass.
+
+First draw
+~~~~~~~~~~
+
+Rows m01 to m30 were drawn with ``python3 scripts/mutants.py draw --count 30
+--seed 1220``. The first run started before the table was committed, and no
+run changed a row. The results below are from ``scripts/mutants.py run``
+over every unit that has rows, the command behind ``make mutants``, on a
+working tree that held edits still in progress in the compressor, matcher,
+trace writer and transition recorder. m10 was run again after its line had
+only been realigned. Every named test passed without a fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed (15)
+     - m01, m02, m07, m08, m11, m12, m13, m17, m20, m21, m22, m25, m28, m29,
+       m30
+   * - survived (14)
+     - m03, m04, m05, m06, m09, m10, m14, m15, m16, m18, m19, m23, m24, m26
+   * - not run (1)
+     - m27, whose line in the directory was rewritten after the draw
+
+We then ran some survivors against other tests in the same mutant copies.
+Every test named below as catching a fault failed on the mutant and passed
+without it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Why it survives
+     - Test that catches it
+   * - m03
+     - sweep ends on ``cancel_q && cancel_i`` after a record
+     - a cancel during a directory record with chunks still lets the chunk
+       records out, and no test cancels there
+     - none yet (``sweep_cancel`` seeds 1 and 2 pass). A new case must cancel
+       while a directory record with chunks is in flight and expect no record
+       after it.
+   * - m04
+     - CLEAR sets the directory full flag
+     - the named test never clears
+     - ``match_repeat_s1``
+   * - m05
+     - dictionary stage-4 ``first`` resets to 1
+     - reloaded on the first clock, while stage 4 holds no valid slot
+     - none. This one is probably equivalent, but no proof has been run.
+   * - m06
+     - FIFO write pointer set to all ones by CLEAR
+     - the named test never clears
+     - ``match_repeat_s1``
+   * - m09
+     - trace arbiter never records that it took an event record
+     - event records then always win over sweep records. Nothing is lost,
+       and no test bounds the wait of a sweep record.
+     - none yet. A new case must run a sweep under a steady event stream and
+       check that event and sweep records alternate.
+   * - m10
+     - CLEAR sets every ring ``lost`` flag
+     - a flag is written at the first token of its transaction, and the
+       output is masked until then
+     - none (``match_repeat_s1`` passes). This one is probably equivalent,
+       but no proof has been run.
+   * - m14
+     - ``TXN_EMPTY`` read through a logical not
+     - the named test reads no counters
+     - ``top_apb``
+   * - m15
+     - transition recorder busy ignores its pipeline stages
+     - the other busy terms and the drain time of run control cover the few
+       cycles in which only a stage holds a sample
+     - none yet (``trans_unit_clear``, ``trans_unit_writeback``,
+       ``top_sweep_trans_s1`` and ``top_reads_chatter`` pass). A new check in
+       the transition recorder's unit test must hold ``idle_o`` low from a
+       sample's entry until its counter write.
+   * - m16, m26
+     - AXI ``awburst`` 2 and ``awsize`` 5
+     - the named test writes no trace
+     - ``top_trace_basic_s1``
+   * - m18
+     - directory compare target defaults to all ones
+     - the default is used only when nothing hits, and then no compare is
+       issued
+     - none. This one is probably equivalent, but no proof has been run.
+   * - m19
+     - ``prdata_o`` all ones outside a read access
+     - APB4 defines PRDATA only in a read transfer, and the specification
+       gives no value outside one
+     - none. This row is a candidate for a waiver.
+   * - m23
+     - CLEAR drives an all-ones event from the engine
+     - the named test never clears
+     - ``match_repeat_s1``
+   * - m24
+     - CLEAR sets the dictionary's used count to all ones
+     - the named test never clears
+     - ``dict_unit_clear``
