@@ -943,3 +943,417 @@ class gz_test_reset_axi extends gz_test_trace_base;
     finish_trace();
   endtask
 endclass
+
+// DIRECTORY SWEEP
+class gz_test_sweep_dir extends gz_test_trace_base;
+  localparam int TypeDir = 4;
+  localparam int TypeChunk = 5;
+  localparam int CycleSet = 11;  // literals cycle over more IDs than the deepest block
+  localparam int LearnThreshold = 24;
+  localparam int CancelWindow = 64;  // cycles after SWEEP_CANCEL for the record in flight to land
+  localparam bit [63:0] UserIdleVec = 64'h0;
+
+  typedef struct {
+    bit [63:0] vecs[$];
+    int lens[$];
+  } gz_content_t;
+
+  gz_content_t contents[$];
+
+  function new(virtual gz_bus_if vif);
+    super.new("sweep_dir", vif, 2_000_000);
+    env.cfg.idle_value = '0;
+    env.cfg.idle_care  = 64'hFF;  // a vector with a zero low byte is idle
+    env.cfg.idle_cfg   = 32'h0001_0010;
+  endfunction
+
+  // STIMULUS
+  function bit [63:0] active(int family, int k);
+    return {24'(family), 32'(k), 8'h5A};
+  endfunction
+
+  function void add_content(bit [63:0] vecs[$], int lens[$]);
+    gz_content_t content;
+    content.vecs = vecs;
+    content.lens = lens;
+    contents.push_back(content);
+  endfunction
+
+  function void push_sym(bit [63:0] vec, int length);
+    for (int i = 0; i < length; i++) push_vec(vec);
+  endfunction
+
+  // One transaction, then idle samples enough for the engine to retire it
+  function void push_content(gz_content_t content, bit [63:0] idle_vec);
+    int symbols;
+    symbols = 0;
+    foreach (content.vecs[i]) begin
+      push_sym(content.vecs[i], content.lens[i]);
+      symbols++;
+    end
+    push_sym(idle_vec, $urandom_range(4, 1) + symbols / 2);
+  endfunction
+
+  function void short_content(int family, int max_length);
+    bit [63:0] vecs[$];
+    int lens[$];
+    repeat ($urandom_range(
+        3, 1
+    )) begin
+      vecs.push_back(active(family, $urandom_range(15)));
+      lens.push_back($urandom_range(max_length, 1));
+    end
+    add_content(vecs, lens);
+  endfunction
+
+  function void literal_content(int family, int symbols, int max_length);
+    bit [63:0] vecs[$];
+    int lens[$];
+    for (int j = 0; j < symbols; j++) begin
+      vecs.push_back(active(family, j % CycleSet));
+      lens.push_back($urandom_range(max_length, 1));
+    end
+    add_content(vecs, lens);
+  endfunction
+
+  // Literals, a pattern of depth symbols repeated, then literals
+  function void block_content(int family, int depth, int repeats, int max_length);
+    bit [63:0] vecs[$];
+    int lens[$];
+    bit [63:0] pattern[$];
+    int pattern_lens[$];
+    for (int j = 0; j < $urandom_range(3); j++) begin
+      vecs.push_back(active(family, 100 + j));
+      lens.push_back(1);
+    end
+    for (int j = 0; j < depth; j++) begin
+      pattern.push_back(active(family, j));
+      pattern_lens.push_back($urandom_range(max_length, 1));
+    end
+    for (int r = 0; r < repeats; r++) begin
+      vecs = {vecs, pattern};
+      lens = {lens, pattern_lens};
+    end
+    for (int j = 0; j < $urandom_range(3); j++) begin
+      vecs.push_back(active(family, 200 + j));
+      lens.push_back($urandom_range(max_length, 1));
+    end
+    add_content(vecs, lens);
+  endfunction
+
+  function void run_content(int family, int long_length);
+    bit [63:0] vecs[$];
+    int lens[$];
+    vecs = '{active(family, 0), active(family, 1), active(family, 2)};
+    lens = '{$urandom_range(40, 2), long_length, $urandom_range(3, 1)};
+    add_content(vecs, lens);
+  endfunction
+
+  // Pushes every content 1 to 3 times in random order
+  function void push_contents(int first, bit [63:0] idle_vec);
+    int order[$];
+    for (int i = first; i < contents.size(); i++) repeat ($urandom_range(3, 1)) order.push_back(i);
+    order.shuffle();
+    foreach (order[i]) push_content(contents[order[i]], idle_vec);
+  endfunction
+
+  task run_with_reader();
+    reader_stop = 1'b0;
+    fork
+      begin
+        run_samples();
+        reader_stop = 1'b1;
+      end
+      reader(20, 80, 64);
+    join
+  endtask
+
+  // RECORDS
+  static function string dir_text(bit [127:0] r);
+    case (int'(r[127:124]))
+      TypeDir:
+      return $sformatf(
+          "directory %0d signature 0x%011h head %0d length %0d runaway %0d count %0d",
+          r[123:112],
+          r[111:68],
+          r[67:57],
+          int'(r[56:49]) + 1,
+          r[48],
+          r[47:0]
+      );
+      TypeChunk:
+      return $sformatf(
+          "chunk %0d of directory %0d next %0d tokens 0x%016h",
+          r[111:101],
+          r[123:112],
+          r[100:90],
+          r[63:0]
+      );
+      default: return gz_trace_checker::record_text(r);
+    endcase
+  endfunction
+
+  // Directory and chunk records against the model; with prefix set a shorter stream passes
+  function void compare_dir(bit [127:0] seen[$], bit prefix, string what);
+    bit [127:0] expected[$];
+    int errors_before;
+    model.exp_sweep(TableDir, expected);
+    errors_before = gz_errors::count;
+    if (!prefix && seen.size() != expected.size())
+      error($sformatf("%s: %0d sweep records, expected %0d", what, seen.size(), expected.size()));
+    if (seen.size() > expected.size())
+      error($sformatf(
+            "%s: %0d sweep records, more than the %0d expected", what, seen.size(), expected.size()
+            ));
+    foreach (seen[i]) begin
+      if (i >= expected.size()) break;
+      if (seen[i] != expected[i]) begin
+        error(
+            $sformatf(
+            "%s record %0d: seen %s, expected %s", what, i, dir_text(seen[i]), dir_text(expected[i])
+            ));
+        if (gz_errors::count - errors_before > 20) break;
+      end
+    end
+  endfunction
+
+  // Every directory record is followed by its chain, head first, each chunk linking to the
+  // next and the last to itself; checked on the records alone
+  function void check_chains(bit [127:0] seen[$], bit prefix, string what);
+    int i;
+    i = 0;
+    while (i < seen.size()) begin
+      int index;
+      int chunks;
+      int chunk;
+      if (seen[i][127:124] != 4'(TypeDir)) begin
+        error($sformatf(
+              "%s record %0d: %s where a directory record was due", what, i, dir_text(seen[i])));
+        return;
+      end
+      index  = int'(seen[i][123:112]);
+      chunks = (int'(seen[i][56:49]) + 1 + 3) / 4;
+      chunk  = int'(seen[i][67:57]);
+      i++;
+      for (int c = 0; c < chunks; c++, i++) begin
+        bit [127:0] r;
+        if (i >= seen.size()) begin
+          if (!prefix)
+            error($sformatf("%s: directory %0d ends after %0d of %0d chunks", what, index, c, chunks
+                  ));
+          return;
+        end
+        r = seen[i];
+        if (r[127:124] != 4'(TypeChunk) || int'(r[123:112]) != index || int'(r[111:101]) != chunk ||
+            r[89:64] != '0 || (c == chunks - 1) != (int'(r[100:90]) == chunk)) begin
+          error($sformatf(
+                "%s record %0d: %s, expected chunk %0d of %0d of directory %0d at chunk %0d",
+                what,
+                i,
+                dir_text(
+                    r
+                ),
+                c,
+                chunks,
+                index,
+                chunk
+                ));
+          return;
+        end
+        chunk = int'(r[100:90]);
+      end
+    end
+  endfunction
+
+  task sweep_dir_exact(string what, output int records, output int taken_cycles);
+    bit [127:0] records_seen[$];
+    bit [ 31:0] status;
+    bit [ 31:0] irq;
+    write(RegIrqStatus, 32'd1 << IrqSweepDone);
+    stream.delete();
+    start_sweep(TableDir);
+    wait_sweep(taken_cycles, status);
+    if (!status[SweepDone] || status[SweepCancelled])
+      error($sformatf("%s: SWEEP_STATUS 0x%08h, expected done and not cancelled", what, status));
+    wait_trace_idle();
+    records_seen = stream;
+    compare_dir(records_seen, 1'b0, what);
+    check_chains(records_seen, 1'b0, what);
+    read(RegIrqStatus, irq);
+    if (!irq[IrqSweepDone]) error($sformatf("%s: IRQ_STATUS 0x%08h without sweep_done", what, irq));
+    records = records_seen.size();
+    figure($sformatf("%s %0d records in %0d cycles", what, records, taken_cycles));
+  endtask
+
+  // CANCEL INSIDE A CHUNK RUN
+  // The sweep is cancelled once a chunk record a few chunks into the longest chain has landed.
+  task cancel_in_chain(int sweep_cycles, int sweep_records);
+    bit [127:0] expected[$];
+    bit [127:0] seen[$];
+    bit [31:0] status;
+    gz_txn_entry entry;
+    int target;
+    int target_chunks;
+    int landed_before;
+    int late;
+    int chain_left;
+    int taken_cycles;
+    longint cancel_edge;
+    longint last_edge;
+    int waited;
+
+    target = -1;
+    target_chunks = 0;
+    for (int i = 0; i < int'(gz_model_defs::DirEntries); i++)
+      if (model.get_dir(i, entry) && entry.chunks > target_chunks) begin
+        target = i;
+        target_chunks = entry.chunks;
+      end
+    if (target_chunks < 32) begin
+      error($sformatf("longest chain has %0d chunks, too short to cancel inside", target_chunks));
+      return;
+    end
+    void'(model.get_dir(target, entry));
+
+    axi.aw_stall_pct = 0;
+    axi.w_stall_pct  = 0;
+    axi.b_delay_max  = 4;
+    stream.delete();
+    landed_before = tracer.landings.size();
+    start_sweep(TableDir);
+    waited = 0;
+    forever begin
+      bit [127:0] r;
+      cycles(1);
+      if (tracer.landings.size() > landed_before) begin
+        r = tracer.landings[tracer.landings.size()-1].record;
+        if (r[127:124] == 4'(TypeChunk) && int'(r[123:112]) == target &&
+            int'(r[111:101]) - entry.head >= 3)
+          break;
+      end
+      if (++waited > 4 * sweep_cycles + 1000) begin
+        error($sformatf("no chunk record of directory %0d landed", target));
+        break;
+      end
+    end
+    cancel_edge = vif.edges;
+    command(CmdSweepCancel);
+    wait_sweep(taken_cycles, status);
+    if (!status[SweepCancelled] || !status[SweepDone])
+      error($sformatf("SWEEP_STATUS 0x%08h after SWEEP_CANCEL, expected done and cancelled", status
+            ));
+    wait_trace_idle();
+
+    // an exact prefix that stops inside the chain of the target entry
+    seen = stream;
+    compare_dir(seen, 1'b1, "cancelled directory sweep");
+    check_chains(seen, 1'b1, "cancelled directory sweep");
+    model.exp_sweep(TableDir, expected);
+    if (seen.size() == 0 || seen.size() >= expected.size()) begin
+      error($sformatf(
+            "cancelled directory sweep wrote %0d of %0d records", seen.size(), expected.size()));
+      return;
+    end
+    if (expected[seen.size()][127:124] != 4'(TypeChunk) ||
+        int'(expected[seen.size()][123:112]) != target)
+      error($sformatf(
+            "cancelled directory sweep stopped at %s, not inside the chain of directory %0d",
+            dir_text(
+                seen[seen.size()-1]
+            ),
+            target
+            ));
+
+    // nothing after the record in flight: every record lands within the window
+    late = 0;
+    last_edge = cancel_edge;
+    for (int i = landed_before; i < tracer.landings.size(); i++) begin
+      if (tracer.landings[i].at_edge > last_edge) last_edge = tracer.landings[i].at_edge;
+      if (tracer.landings[i].at_edge > cancel_edge + longint'(CancelWindow)) late++;
+    end
+    if (late != 0)
+      error($sformatf(
+            "%0d sweep records landed more than %0d cycles after SWEEP_CANCEL", late, CancelWindow
+            ));
+    // the chain left after the cancel is long enough that records written on would be late
+    chain_left = 0;
+    for (int i = seen.size(); i < expected.size(); i++)
+      if (expected[i][127:124] == 4'(TypeChunk) && int'(expected[i][123:112]) == target)
+        chain_left++;
+    if (chain_left * sweep_cycles < 2 * CancelWindow * sweep_records)
+      error($sformatf(
+            "%0d chunks of the chain left after the cancel at %0d cycles a record: too few to see more",
+            chain_left,
+            sweep_cycles / sweep_records
+            ));
+    figure($sformatf(
+           "cancelled at chunk %0d of %0d of directory %0d, %0d records written, %0d chunks left, last landed %0d cycles after SWEEP_CANCEL, busy for %0d cycles",
+           int'(seen[seen.size()-1][111:101]) - entry.head,
+           target_chunks,
+           target,
+           seen.size(),
+           chain_left,
+           last_edge - cancel_edge,
+           taken_cycles
+           ));
+  endtask
+
+  virtual task body();
+    bit [31:0] drops;
+    bit [63:0] learned_idle;
+    int records;
+    int taken_cycles;
+    int user_contents;
+
+    configure();
+    axi.aw_stall_pct = 10;
+    axi.w_stall_pct  = 10;
+    axi.b_delay_max  = 12;
+    enable_writer(48'h0000_7000_0520, 32'h8000);
+
+    // user idle: short, literal, block, long-run and runaway transactions
+    for (int i = 0; i < 16; i++) short_content(1, 3);
+    for (int i = 0; i < 5; i++) literal_content(2 + i, $urandom_range(120, 12), 2);
+    for (int d = 2; d <= 8; d++) block_content(10 + d, d, $urandom_range(12, 2), 2);
+    block_content(20, 2, 2100, 1);
+    run_content(21, 3000);
+    run_content(22, 16_385 + $urandom_range(100));
+    literal_content(23, 300, 1);
+    literal_content(24, 280, 2);
+    user_contents = contents.size();
+    arm();
+    push_sym(UserIdleVec, 4);
+    push_contents(0, UserIdleVec);
+    run_with_reader();
+    disarm();
+
+    // learned idle: runs stay below the threshold, so only the idle vector is learned
+    env.cfg.idle_cfg = (32'd1 << 17) | 32'(LearnThreshold);
+    configure();
+    learned_idle = active(30, 0);
+    for (int i = 0; i < 12; i++) short_content(31, 4);
+    for (int d = 2; d <= 5; d++) block_content(31 + d, d, $urandom_range(6, 2), 3);
+    literal_content(40, $urandom_range(60, 20), 3);
+    for (int i = 0; i < 4; i++) contents.push_back(contents[$urandom_range(15)]);
+    arm();
+    push_sym(learned_idle, LearnThreshold + 6);
+    push_contents(user_contents, learned_idle);
+    run_with_reader();
+    disarm();
+    if (model.idle_id_word(0) == '0) error("the idle vector of the second arm was not learned");
+
+    wait_trace_idle();
+    read_drops(drops);
+    account_events(stream, 0, drops, "store");
+    figure($sformatf(
+           "directory entries %0d, chunks %0d",
+           model.txn_used(),
+           gz_model_defs::PoolChunks - model.pool_free()
+           ));
+
+    sweep_dir_exact("directory sweep after DISARM", records, taken_cycles);
+    cancel_in_chain(taken_cycles, records);
+    sweep_dir_exact("directory sweep after cancel", records, taken_cycles);
+    finish_trace();
+  endtask
+endclass

@@ -82,6 +82,10 @@ package gz_tests_pkg;
           gz_test_sweep_cancel test = new(vif);
           return test;
         end
+        "sweep_dir": begin
+          gz_test_sweep_dir test = new(vif);
+          return test;
+        end
         "reset_axi": begin
           gz_test_reset_axi test = new(vif);
           return test;

@@ -21,6 +21,7 @@ module tb_dict;
   int errors = 0;
   int checked_slots = 0;
   int checked_reads = 0;
+  int sat_pulses = 0;
   string test_name;
 
   always #5 clk = !clk;
@@ -128,6 +129,7 @@ module tb_dict;
   bit                   model_armed = 1'b0;
   exp_slot_t            exp_slots            [        $];
   bit                   exp_new              [        $];
+  bit                   exp_sat              [        $];
   int                   recent_ids           [        $];
 
   function automatic void model_reset_tables();
@@ -217,7 +219,8 @@ module tb_dict;
     first_pending = 1'b0;
     prev_id = id;
     if (!count_of.exists(id)) count_of[id] = 0;
-    count_of[id]++;
+    exp_sat.push_back(count_of[id] == longint'(CountMax) - 1);
+    if (count_of[id] != longint'(CountMax)) count_of[id]++;
     exp_slots.push_back(e);
     exp_new.push_back(inserted);
   endfunction
@@ -289,12 +292,15 @@ module tb_dict;
         errors++;
       end else begin
         bit n;
+        bit s;
         n = exp_new.pop_front();
-        if (src.new_state != n || src.state_sat) begin
-          $display("source %0d: new %0b sat %0b, expected new %0b sat 0", cyc, src.new_state,
-                   src.state_sat, n);
+        s = exp_sat.pop_front();
+        if (src.new_state != n || src.state_sat != s) begin
+          $display("source %0d: new %0b sat %0b, expected new %0b sat %0b", cyc, src.new_state,
+                   src.state_sat, n, s);
           errors++;
         end
+        if (src.state_sat) sat_pulses++;
       end
     end
   end
@@ -673,6 +679,144 @@ module tb_dict;
     test_chatter();
   endtask
 
+  // COUNT SATURATION
+  // A count cannot be preloaded, so the test writes it into both count RAM models (the
+  // per-sample copy and the read copy). Way IDs are below 1024: eight rows of 128 words.
+  task automatic preset_count(int id, logic [CountW-1:0] count);
+    case (id / 128)
+      0: begin
+        u_dict.u_count.g_macros.g_row[0].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_count_copy.g_macros.g_row[0].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+      end
+      1: begin
+        u_dict.u_count.g_macros.g_row[1].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_count_copy.g_macros.g_row[1].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+      end
+      2: begin
+        u_dict.u_count.g_macros.g_row[2].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_count_copy.g_macros.g_row[2].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+      end
+      3: begin
+        u_dict.u_count.g_macros.g_row[3].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_count_copy.g_macros.g_row[3].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+      end
+      4: begin
+        u_dict.u_count.g_macros.g_row[4].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_count_copy.g_macros.g_row[4].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+      end
+      5: begin
+        u_dict.u_count.g_macros.g_row[5].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_count_copy.g_macros.g_row[5].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+      end
+      6: begin
+        u_dict.u_count.g_macros.g_row[6].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_count_copy.g_macros.g_row[6].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+      end
+      7: begin
+        u_dict.u_count.g_macros.g_row[7].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_count_copy.g_macros.g_row[7].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+      end
+      default: begin
+        $display("preset: ID %0d has no RAM word", id);
+        errors++;
+      end
+    endcase
+    count_of[id] = longint'(count);
+  endtask
+
+  // Reads the entry and checks its count and the number of saturation pulses so far
+  task automatic check_sat(string what, int id, int pulses);
+    check_entry(id);
+    if (sat_pulses != pulses) begin
+      $display("%s: %0d state-saturation sources, expected %0d", what, sat_pulses, pulses);
+      errors++;
+    end
+  endtask
+
+  task automatic test_state_sat();
+    logic [VecW-1:0] a = {$urandom(), $urandom()};
+    logic [VecW-1:0] b = {$urandom(), $urandom()};
+    logic [VecW-1:0] c = {$urandom(), $urandom()};
+    int ids[3];
+
+    // three states in the RAM ways, counts written back
+    do_arm();
+    drive(a, 1'b1);
+    drive(b, 1'b1);
+    drive(c, 1'b1);
+    drive(a, 1'b1);
+    do_disarm();
+    check_all();
+    ids = '{id_of[a], id_of[b], id_of[c]};
+    foreach (ids[i]) begin
+      if (ids[i] >= 1024) begin
+        $display("state_sat: ID %0d is a stash slot", ids[i]);
+        errors++;
+        return;
+      end
+    end
+
+    // one run crosses the limit: sources on the third sample only
+    preset_count(ids[0], CountMax - CountW'(3));
+    check_sat("preset", ids[0], 0);
+    do_arm();
+    repeat (6) drive(a, 1'b1);
+    drive(b, 1'b1);
+    do_disarm();
+    check_sat("run across the limit", ids[0], 1);
+
+    // new runs of a saturated state hold the count and raise nothing
+    do_arm();
+    for (int i = 0; i < 4; i++) begin
+      drive(a, 1'b1);
+      drive(c, 1'b1);
+    end
+    repeat (3) drive(a, 1'b1);
+    do_disarm();
+    check_sat("runs at the limit", ids[0], 1);
+
+    // the limit reached by the first sample of a run, the run next to it, and with gaps
+    preset_count(ids[1], CountMax - CountW'(1));
+    preset_count(ids[2], CountMax - CountW'(2));
+    do_arm();
+    drive(c, 1'b1);
+    drive(b, 1'b1);
+    drive('0, 1'b0);
+    drive(c, 1'b1);
+    drive(b, 1'b1);
+    drive('0, 1'b0);
+    drive(b, 1'b1);
+    drive(c, 1'b1);
+    do_disarm();
+    check_sat("first sample of a run", ids[1], 3);
+    check_sat("second run", ids[2], 3);
+
+    // reads while the run counts past the limit
+    preset_count(ids[1], CountMax - CountW'(4));
+    do_arm();
+    fork
+      begin
+        repeat (12) drive(b, 1'b1);
+        drive('0, 1'b0);
+      end
+      begin
+        repeat (2) @(negedge clk);
+        for (int i = 0; i < 4; i++) begin
+          state_entry_t data;
+          read_entry(ids[1], data);
+          checked_reads++;
+          if (!data.valid || data.vec != b || data.count < CountMax - CountW'(4)) begin
+            $display("live read %0d: valid %0b count %0d", ids[1], data.valid, data.count);
+            errors++;
+          end
+        end
+      end
+    join
+    do_disarm();
+    check_sat("reads during the run", ids[1], 4);
+    check_all();
+  endtask
+
   // MAIN
   initial begin
     automatic int seed = 1;
@@ -707,6 +851,7 @@ module tb_dict;
       "reads": test_reads();
       "clear": test_clear();
       "probe": test_probe();
+      "state_sat": test_state_sat();
       default: begin
         $display("unknown test %s", test_name);
         errors++;
@@ -714,7 +859,7 @@ module tb_dict;
     endcase
 
     repeat (10) @(negedge clk);
-    if (exp_slots.size() != 0 || exp_new.size() != 0) begin
+    if (exp_slots.size() != 0 || exp_new.size() != 0 || exp_sat.size() != 0) begin
       $display("end: %0d slots and %0d sources never seen", exp_slots.size(), exp_new.size());
       errors++;
     end
