@@ -3,47 +3,47 @@ module gz_trace
   import gz_pkg::*;
 #(
     parameter int unsigned AxiAddrW = 48,
-    parameter int unsigned AxiIdW = 4
+    parameter int unsigned AxiIdW   = 4
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  trace_cfg_t          cfg_i,
-    input  logic                err_clr_i,
+    input logic       clk_i,
+    input logic       rst_ni,
+    input trace_cfg_t cfg_i,
+    input logic       err_clr_i,
 
     // event records
-    output logic                evt_pop_o,
-    input  logic                evt_empty_i,
-    input  logic                evt_data_valid_i,
-    input  logic [RecW-1:0]     evt_data_i,
+    output logic            evt_pop_o,
+    input  logic            evt_empty_i,
+    input  logic            evt_data_valid_i,
+    input  logic [RecW-1:0] evt_data_i,
 
     // sweep records
-    input  logic                swp_valid_i,
-    output logic                swp_ready_o,
-    input  logic [RecW-1:0]     swp_data_i,
+    input  logic            swp_valid_i,
+    output logic            swp_ready_o,
+    input  logic [RecW-1:0] swp_data_i,
 
     // AXI4 write manager
-    output logic [AxiIdW-1:0]   awid_o,
+    output logic [  AxiIdW-1:0] awid_o,
     output logic [AxiAddrW-1:0] awaddr_o,
-    output logic [7:0]          awlen_o,
+    output logic [         7:0] awlen_o,
     output logic                awvalid_o,
     input  logic                awready_i,
-    output logic [RecW-1:0]     wdata_o,
+    output logic [    RecW-1:0] wdata_o,
     output logic                wlast_o,
     output logic                wvalid_o,
     input  logic                wready_i,
-    input  logic [AxiIdW-1:0]   bid_i,
-    input  logic [1:0]          bresp_i,
+    input  logic [  AxiIdW-1:0] bid_i,
+    input  logic [         1:0] bresp_i,
     input  logic                bvalid_i,
     output logic                bready_o,
 
-    output logic                idle_o,
-    output logic                error_o,
-    output logic [1:0]          resp_o,
-    output logic                full_o,
-    output logic                err_pulse_o,
-    output logic                wmark_pulse_o,
-    output logic [31:0]         wrptr_o,
-    output logic [31:0]         lost_o
+    output logic        idle_o,
+    output logic        error_o,
+    output logic [ 1:0] resp_o,
+    output logic        full_o,
+    output logic        err_pulse_o,
+    output logic        wmark_pulse_o,
+    output logic [31:0] wrptr_o,
+    output logic [31:0] lost_o
 );
 
   `include "gz_assert.svh"
@@ -64,76 +64,76 @@ module gz_trace
   } burst_t;
 
   // BEAT BUFFER
-  logic              buf_push;
-  logic [RecW-1:0]   buf_push_data;
-  logic              buf_pop;
-  logic              buf_valid;
-  logic [RecW-1:0]   buf_data;
-  logic [BufCntW-1:0] buf_count;
-  logic              buf_ready;
-  logic              buf_in_ready;
+  logic                            buf_push;
+  logic   [    RecW-1:0]           buf_push_data;
+  logic                            buf_pop;
+  logic                            buf_valid;
+  logic   [    RecW-1:0]           buf_data;
+  logic   [ BufCntW-1:0]           buf_count;
+  logic                            buf_ready;
+  logic                            buf_in_ready;
 
   // record intake
-  logic              pop_pending_q;       // one event pop in flight
-  logic              take_evt;
-  logic              take_swp;
-  logic              last_was_evt_q;
-  logic [BufCntW-1:0] reserved;
+  logic                            pop_pending_q;  // one event pop in flight
+  logic                            take_evt;
+  logic                            take_swp;
+  logic                            last_was_evt_q;
+  logic   [ BufCntW-1:0]           reserved;
 
   // unassigned beats and burst formation
-  logic [BufCntW-1:0] unassigned_q;
-  logic [BufCntW-1:0] unassigned_d;
-  logic [3:0]        wait_q;
-  logic [31:0]       next_off_q;          // byte offset of the next burst
-  logic              aw_pending_q;
-  burst_t            aw_burst_q;
-  logic [SlotW-1:0]  aw_slot_q;
-  logic              issue;
-  logic [LenW-1:0]   issue_beats;
+  logic   [ BufCntW-1:0]           unassigned_q;
+  logic   [ BufCntW-1:0]           unassigned_d;
+  logic   [         3:0]           wait_q;
+  logic   [        31:0]           next_off_q;  // byte offset of the next burst
+  logic                            aw_pending_q;
+  burst_t                          aw_burst_q;
+  logic   [   SlotW-1:0]           aw_slot_q;
+  logic                            issue;
+  logic   [    LenW-1:0]           issue_beats;
 
   // outstanding bursts
-  logic [Slots-1:0]         slot_valid_q;
-  logic [Slots-1:0]         slot_done_q;
-  logic [Slots-1:0]         slot_err_q;
-  burst_t [Slots-1:0]       slot_burst_q;
-  logic [SlotW-1:0]         head_q;       // oldest outstanding, in issue order
-  logic [SlotW-1:0]         tail_q;       // next slot to issue
-  logic [SlotW:0]           outstanding_q;
+  logic   [   Slots-1:0]           slot_valid_q;
+  logic   [   Slots-1:0]           slot_done_q;
+  logic   [   Slots-1:0]           slot_err_q;
+  burst_t [   Slots-1:0]           slot_burst_q;
+  logic   [   SlotW-1:0]           head_q;  // oldest outstanding, in issue order
+  logic   [   SlotW-1:0]           tail_q;  // next slot to issue
+  logic   [     SlotW:0]           outstanding_q;
 
   // write data channel
-  logic [LenW-1:0]   w_left_q;            // beats left in the current W burst
-  logic [SlotW:0]    w_bursts_q;          // bursts issued on AW whose data is not sent
-  logic [Slots-1:0][LenW-1:0] w_len_q;
-  logic [SlotW-1:0]  w_rd_q;
-  logic [SlotW-1:0]  w_wr_q;
+  logic   [    LenW-1:0]           w_left_q;  // beats left in the current W burst
+  logic   [     SlotW:0]           w_bursts_q;  // bursts issued on AW whose data is not sent
+  logic   [   Slots-1:0][LenW-1:0] w_len_q;
+  logic   [   SlotW-1:0]           w_rd_q;
+  logic   [   SlotW-1:0]           w_wr_q;
 
   // error and pointers
-  logic              error_q;
-  logic              failing_q;           // retiring bursts after an error
-  logic              rewind_valid_q;
-  logic [31:0]       rewind_off_q;
-  logic [31:0]       wrptr_q;
-  logic [31:0]       lost_q;
-  logic [1:0]        resp_q;
-  logic              wmark_hit_q;
-  logic              stopped;
-  logic              enable_q;
-  logic              restart;
+  logic                            error_q;
+  logic                            failing_q;  // retiring bursts after an error
+  logic                            rewind_valid_q;
+  logic   [        31:0]           rewind_off_q;
+  logic   [        31:0]           wrptr_q;
+  logic   [        31:0]           lost_q;
+  logic   [         1:0]           resp_q;
+  logic                            wmark_hit_q;
+  logic                            stopped;
+  logic                            enable_q;
+  logic                            restart;
 
   // SPACE
   // Offsets are kept below the buffer size, so one conditional add replaces the modulo.
-  logic [32:0] space_raw;
-  logic [31:0] space_bytes;
-  logic [31:0] to_end_bytes;
-  logic [12:0] to_page_bytes;
-  logic [AxiAddrW-1:0] next_addr;
-  logic [31:0] beats_space;
-  logic [31:0] beats_end;
-  logic [8:0]  beats_page;
-  logic [LenW-1:0] beats_limit;
-  logic [32:0] unread_raw;
-  logic [31:0] unread_bytes;
-  logic        unread_reach;  // unread bytes at or above the watermark
+  logic   [        32:0]           space_raw;
+  logic   [        31:0]           space_bytes;
+  logic   [        31:0]           to_end_bytes;
+  logic   [        12:0]           to_page_bytes;
+  logic   [AxiAddrW-1:0]           next_addr;
+  logic   [        31:0]           beats_space;
+  logic   [        31:0]           beats_end;
+  logic   [         8:0]           beats_page;
+  logic   [    LenW-1:0]           beats_limit;
+  logic   [        32:0]           unread_raw;
+  logic   [        31:0]           unread_bytes;
+  logic                            unread_reach;  // unread bytes at or above the watermark
 
   assign next_addr = cfg_i.base[AxiAddrW-1:0] + AxiAddrW'(next_off_q);
   assign space_raw = {1'b0, cfg_i.rdptr} - {1'b0, next_off_q} - 33'd16;
@@ -161,8 +161,8 @@ module gz_trace
   logic [LenW-1:0] page_cap;
 
   assign space_cap = (beats_space < 32'(MaxBurst)) ? LenW'(beats_space) : LenW'(MaxBurst);
-  assign end_cap = (beats_end < 32'(MaxBurst)) ? LenW'(beats_end) : LenW'(MaxBurst);
-  assign page_cap = (32'(beats_page) < 32'(MaxBurst)) ? LenW'(beats_page) : LenW'(MaxBurst);
+  assign end_cap   = (beats_end < 32'(MaxBurst)) ? LenW'(beats_end) : LenW'(MaxBurst);
+  assign page_cap  = (32'(beats_page) < 32'(MaxBurst)) ? LenW'(beats_page) : LenW'(MaxBurst);
 
   always_comb begin
     if ((space_cap <= end_cap) && (space_cap <= page_cap)) begin
@@ -189,9 +189,9 @@ module gz_trace
     end
   end
 
-  assign beats_limit = limit_q;
+  assign beats_limit  = limit_q;
 
-  assign unread_raw = {1'b0, wrptr_q} - {1'b0, cfg_i.rdptr};
+  assign unread_raw   = {1'b0, wrptr_q} - {1'b0, cfg_i.rdptr};
   assign unread_bytes = unread_raw[32] ? (unread_raw[31:0] + cfg_i.size) : unread_raw[31:0];
 
   // The watermark compare takes the signs of three sums of the pointers, each
@@ -223,8 +223,10 @@ module gz_trace
   // no burst is in flight, so a late failure of an old burst cannot rewind into the new lap.
   logic restart_pend_q;
 
-  assign restart = restart_pend_q && (outstanding_q == '0) && (w_bursts_q == '0) &&
-                   !aw_pending_q && !failing_q;
+  logic restart_want;
+
+  assign restart_want = restart_pend_q || (cfg_i.enable && !enable_q);
+  assign restart = restart_want && (outstanding_q == '0) && (w_bursts_q == '0) && !aw_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,10 +234,10 @@ module gz_trace
       restart_pend_q <= 1'b0;
     end else begin
       enable_q <= cfg_i.enable;
-      if (cfg_i.enable && !enable_q) begin
-        restart_pend_q <= 1'b1;
-      end else if (restart) begin
+      if (restart) begin
         restart_pend_q <= 1'b0;
+      end else if (cfg_i.enable && !enable_q) begin
+        restart_pend_q <= 1'b1;
       end
     end
   end
@@ -243,7 +245,7 @@ module gz_trace
   // RECORD INTAKE
   // Event and sweep records alternate when both wait; a beat slot is reserved before an
   // event pop, because the record arrives a cycle or two later.
-  assign reserved = buf_count + BufCntW'(pop_pending_q);
+  assign reserved  = buf_count + BufCntW'(pop_pending_q);
   assign buf_ready = reserved < BufCntW'(BufDepth - 1);
 
   always_comb begin
@@ -267,7 +269,7 @@ module gz_trace
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pop_pending_q <= 1'b0;
+      pop_pending_q  <= 1'b0;
       last_was_evt_q <= 1'b0;
     end else begin
       if (take_evt) begin
@@ -302,7 +304,7 @@ module gz_trace
   // BURST FORMATION
   // A burst goes out once 8 beats wait or the oldest waiting beat has waited FlushWait cycles.
   assign stopped = error_q || failing_q || rewind_valid_q || |(slot_valid_q & slot_err_q);
-  assign issue = !aw_pending_q && !stopped && !restart_pend_q && !off_moved_q && (outstanding_q < (SlotW + 1)'(Slots)) &&
+  assign issue = !aw_pending_q && !stopped && !restart_want && !off_moved_q && (outstanding_q < (SlotW + 1)'(Slots)) &&
                  (unassigned_q != '0) && (beats_limit != '0) &&
                  ((unassigned_q >= BufCntW'(IssueBeats)) || (wait_q >= 4'(FlushWait)) ||
                   (BufCntW'(beats_limit) <= unassigned_q));
@@ -374,7 +376,7 @@ module gz_trace
       end
       if (w_left_q == '0 && w_bursts_q != '0) begin
         w_left_q <= w_len_q[w_rd_q];
-        w_rd_q <= w_rd_q + 1'b1;
+        w_rd_q   <= w_rd_q + 1'b1;
       end else if (wvalid_o && wready_i) begin
         w_left_q <= w_left_q - 1'b1;
       end
@@ -384,9 +386,9 @@ module gz_trace
   end
 
   assign wvalid_o = (w_left_q != '0) && buf_valid;
-  assign wdata_o = buf_data;
-  assign wlast_o = (w_left_q == LenW'(1));
-  assign buf_pop = wvalid_o && wready_i;
+  assign wdata_o  = buf_data;
+  assign wlast_o  = (w_left_q == LenW'(1));
+  assign buf_pop  = wvalid_o && wready_i;
 
   // RESPONSES
   // bready stays low in reset, so no response is taken while the block is in reset.
@@ -454,7 +456,7 @@ module gz_trace
                      wrptr_q + 32'(slot_burst_q[head_q].beats) * BeatBytes;
         end else begin
           if (!failing_q) begin
-            rewind_off_q <= slot_burst_q[head_q].offset;
+            rewind_off_q   <= slot_burst_q[head_q].offset;
             rewind_valid_q <= 1'b1;
           end
           failing_q <= 1'b1;
@@ -505,11 +507,14 @@ module gz_trace
   // ASSERTIONS
   `GZ_ASSERT(a_buf_room, buf_push |-> buf_in_ready)
   `GZ_ASSERT(a_unread_reach, unread_reach == (unread_bytes >= cfg_i.wmark))
-  `GZ_ASSERT(a_aw_stable, awvalid_o && !awready_i |=> awvalid_o && $stable(awaddr_o) && $stable(awlen_o))
+  `GZ_ASSERT(a_aw_stable, awvalid_o && !awready_i |=> awvalid_o && $stable(awaddr_o) && $stable
+                          (awlen_o))
   `GZ_ASSERT(a_w_stable, wvalid_o && !wready_i |=> wvalid_o && $stable(wdata_o) && $stable(wlast_o))
-  `GZ_ASSERT(a_b_known_slot, bvalid_i |-> slot_valid_q[SlotW'(bid_i)] && !slot_done_q[SlotW'(bid_i)])
+  `GZ_ASSERT(a_b_known_slot,
+             bvalid_i |-> slot_valid_q[SlotW'(bid_i)] && !slot_done_q[SlotW'(bid_i)])
   `GZ_ASSERT(a_outstanding_range, outstanding_q <= (SlotW + 1)'(Slots))
-  `GZ_ASSERT(a_no_4k_cross, awvalid_o |-> ({1'b0, awaddr_o[11:0]} + {1'b0, awlen_o, 4'h0} + 13'd16 <= 13'd4096))
+  `GZ_ASSERT(a_no_4k_cross,
+             awvalid_o |-> ({1'b0, awaddr_o[11:0]} + {1'b0, awlen_o, 4'h0} + 13'd16 <= 13'd4096))
   `GZ_ASSERT(a_unassigned_bound, unassigned_q <= buf_count + BufCntW'(buf_push))
 
 `ifndef SYNTHESIS
