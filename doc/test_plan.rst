@@ -188,30 +188,32 @@ holding B until ``bready``. Software keeps base and size from reset, holds
 bytes, enables the writer only while it is idle, and issues
 ``TRACE_ERR_CLR`` only while the error is set. The main run also leaves out
 an enable while the error is set and a clear in the cycle of an error
-response, because both fail (see below).
+response; each runs as a task of its own (``trace:restart_error`` at depth
+25, ``trace:clear_race`` at depth 20).
 
 A cover run of the same harness reaches the first error response at step 10,
 the first pointer advance at 11, a resume after a cleared error at 14 and
 four bursts outstanding at 23, so the depth of 25 includes four outstanding
 bursts by two cycles only. A single longer run, outside ``make formal``, found
-no failure through step 30 and was stopped after 50 minutes. A PDR run on the trace writer was stopped after
-20 minutes at frame 16 without an answer, so it is not part of ``make
-formal``.
+no failure through step 30 and was stopped after 50 minutes. A PDR run on the
+trace writer was stopped after 20 minutes at frame 16 without an answer, so
+it is not part of ``make formal``.
 
-The two sequences left out run as tasks of their own, which are expected
-to fail:
+The two tasks first failed and showed two faults of the trace writer, both
+fixed in the RTL since:
 
-- ``trace:clear_race`` (counterexample at step 18). Burst 0 is answered
-  SLVERR, which sets the error. Burst 1 is answered SLVERR in the cycle of
-  ``TRACE_ERR_CLR``. Expected: ``TRACE_STATUS.error`` stays set, as a
-  hardware set wins over a clear elsewhere in the block. Seen: the error
-  reads zero, and writing resumes without a clear for the second error.
-- ``trace:restart_error`` (counterexample at step 24). Burst 0 at offset 0 is
-  answered OKAY and burst 1 at offset 0x10 SLVERR. Software disables the
-  writer, then enables it while the error is set and clears the error.
-  Expected: the next burst starts at offset zero. Seen: it starts at 0x10,
-  while ``TRACE_WRPTR`` reads zero and later advances over bytes that were
-  never written.
+- ``trace:clear_race``: burst 0 answered SLVERR, burst 1 answered SLVERR in
+  the cycle of ``TRACE_ERR_CLR``. The error read zero and writing resumed
+  without a clear for the second error. An error response now wins over the
+  clear.
+- ``trace:restart_error``: burst 0 at offset 0 answered OKAY and burst 1 at
+  offset 0x10 SLVERR; software disabled the writer, enabled it while the
+  error was set, then cleared the error. The next burst started at 0x10
+  while ``TRACE_WRPTR`` read zero. A restart now drops a pending rewind and
+  waits for every burst in flight. The property that no burst follows an
+  error before the clear and every old response was relaxed by one cycle,
+  to the cycle in which the harness sees both; the restart path resumes one
+  cycle earlier than the rewind path.
 
 Coverage
 ~~~~~~~~
@@ -334,72 +336,31 @@ only been realigned. Every named test passed without a fault.
 
 We then ran some survivors against other tests in the same mutant copies.
 Every test named below as catching a fault failed on the mutant and passed
-without it.
+without it. The rows now name that test.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Fault
-     - Why it survives
+     - Why it survived the first run
      - Test that catches it
-   * - m03
-     - sweep ends on ``cancel_q && cancel_i`` after a record
-     - a cancel during a directory record with chunks still lets the chunk
-       records out, and no test cancels there
-     - none yet (``sweep_cancel`` seeds 1 and 2 pass). A new case must cancel
-       while a directory record with chunks is in flight and expect no record
-       after it.
    * - m04
      - CLEAR sets the directory full flag
      - the named test never clears
      - ``match_repeat_s1``
-   * - m05
-     - dictionary stage-4 ``first`` resets to 1
-     - reloaded on the first clock, while stage 4 holds no valid slot
-     - none. This one is probably equivalent, but no proof has been run.
    * - m06
      - FIFO write pointer set to all ones by CLEAR
      - the named test never clears
      - ``match_repeat_s1``
-   * - m09
-     - trace arbiter never records that it took an event record
-     - event records then always win over sweep records. Nothing is lost,
-       and no test bounds the wait of a sweep record.
-     - none yet. A new case must run a sweep under a steady event stream and
-       check that event and sweep records alternate.
-   * - m10
-     - CLEAR sets every ring ``lost`` flag
-     - a flag is written at the first token of its transaction, and the
-       output is masked until then
-     - none (``match_repeat_s1`` passes). This one is probably equivalent,
-       but no proof has been run.
    * - m14
      - ``TXN_EMPTY`` read through a logical not
      - the named test reads no counters
      - ``top_apb``
-   * - m15
-     - transition recorder busy ignores its pipeline stages
-     - the other busy terms and the drain time of run control cover the few
-       cycles in which only a stage holds a sample
-     - none yet (``trans_unit_clear``, ``trans_unit_writeback``,
-       ``top_sweep_trans_s1`` and ``top_reads_chatter`` pass). A new check in
-       the transition recorder's unit test must hold ``idle_o`` low from a
-       sample's entry until its counter write.
    * - m16, m26
      - AXI ``awburst`` 2 and ``awsize`` 5
      - the named test writes no trace
      - ``top_trace_basic_s1``
-   * - m18
-     - directory compare target defaults to all ones
-     - the default is used only when nothing hits, and then no compare is
-       issued
-     - none. This one is probably equivalent, but no proof has been run.
-   * - m19
-     - ``prdata_o`` all ones outside a read access
-     - APB4 defines PRDATA only in a read transfer, and the specification
-       gives no value outside one
-     - none. This row is a candidate for a waiver.
    * - m23
      - CLEAR drives an all-ones event from the engine
      - the named test never clears
@@ -408,3 +369,84 @@ without it.
      - CLEAR sets the dictionary's used count to all ones
      - the named test never clears
      - ``dict_unit_clear``
+
+Closing the survivors
+~~~~~~~~~~~~~~~~~~~~~
+
+Each remaining survivor got a new check, a proof or a waiver. The new checks
+were first run against a mutant copy built by hand, where each failed, and
+against the RTL, where each passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Outcome
+   * - m03
+     - sweep ends on ``cancel_q && cancel_i`` after a record
+     - killed by ``sweep_unit_cancel_s1``. The new sweep unit testbench
+       (``dv/unit/sweep``) answers the four read ports after zero to two wait
+       cycles, compares every record with its own expected sequence and
+       cancels 40 sweeps of dense tables at random points. At most one
+       record may be taken after the cancel. The mutant lets the sweep run on
+       to the next invalid entry.
+   * - m09
+     - trace arbiter never records that it took an event record
+     - killed by ``trace_unit_alternate_s1``. The new trace writer unit
+       testbench (``dv/unit/trace``) keeps the event source non-empty while
+       400 sweep records wait, and fails when a second event record is taken
+       ahead of a waiting sweep record. It also checks every written beat
+       against the order in which records were taken. The mutant starves the
+       sweep.
+   * - m15
+     - transition recorder busy ignores its pipeline stages
+     - killed by ``trans_unit_random``. The transition recorder's unit
+       testbench now holds ``idle_o`` low for the five edges after it drives
+       a valid slot, in every test.
+   * - m10
+     - CLEAR sets every ring ``lost`` flag
+     - equivalent. ``python3 dv/mutants/prove.py m10`` builds a miter of the
+       ring and its faulted copy, both started in reset with the word banks
+       cut at their pins, and SymbiYosys (abc pdr) proves ``lost_o``,
+       ``recv_o``, ``rd_gnt_o`` and ``busy_o`` equal. ``lost_q`` feeds only
+       ``lost_o``, so ``rd_tokens_o`` is left out. The same miter fails at
+       step 5 when ``lost_q[seq_q] <= 1'b1`` is changed to ``1'b0``.
+   * - m18
+     - directory compare target defaults to all ones
+     - equivalent. ``python3 dv/mutants/prove.py m18`` reads the directory
+       and its faulted copy into Yosys, with the RAMs as black boxes, matches
+       them by name with ``equiv_make`` and proves every matched signal with
+       ``equiv_simple`` and ``equiv_induct`` (about three minutes).
+       ``tgt_index`` is left out of the match, because it reaches ``job_o``
+       only through ``any_hit``, and every hit sets it. The same script leaves
+       five signals unproven and fails when the stash target index is moved
+       by one. An eqy run of the same pair was stopped after 20 minutes, still
+       splitting the design into partitions.
+   * - m05
+     - dictionary stage-4 ``first`` resets to 1
+     - equivalent. ``python3 dv/mutants/prove.py m05`` runs the same passes
+       on the dictionary (about four minutes). ``s4_first_q`` and ``s4_cls``
+       are left out of the match, because they differ while stage 4 holds no
+       slot, and every reader of them is gated by ``s4_sample``. The RAMs that
+       ``equiv_make`` shares between the two copies are cut into free inputs
+       for the induction. The same script fails when ``s4_first_q`` is loaded
+       with ``s3_first_q || s3_same_q``.
+   * - m19
+     - ``prdata_o`` all ones outside a read access
+     - waived. APB4 defines PRDATA only during a read transfer, and the
+       specification gives no value outside one.
+   * - m27
+     - rounding of ``rec_end_word`` to a ring word
+     - line gone. The line was rewritten as ``rec_end_word_next``, over two
+       lines, when the decision path was shortened after the draw.
+
+The proofs are set up in ``dv/mutants/ID/`` and run by
+``dv/mutants/prove.py``, which applies the row's fault to a copy under
+``build/mutants/proofs/``. A time-out, an error or an unknown result is
+reported as no proof. eqy was tried first and did not serve. On the ring it
+proved 371 of 372 partitions, but its sequential strategy starts both copies
+from any state rather than from reset, so the ``lost_q`` partition fails. On
+the directory it was still splitting the design into partitions after 20
+minutes. A SymbiYosys miter (m10) and the Yosys equivalence passes (m05,
+m18) were used instead.

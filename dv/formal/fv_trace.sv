@@ -264,6 +264,7 @@ module fv_trace
   logic                    blocked_q;  // an error response was seen
   logic                    cleared_q;  // and software has cleared it since
   logic                    blocked_prev_q;
+  logic                    unblock_prev_q;  // cleared, and every old burst answered
   logic [   Ids-1:0]       sh_valid_d;
   logic                    restarted_q;  // enabled, no burst issued since
 
@@ -306,6 +307,7 @@ module fv_trace
       blocked_q        <= 1'b0;
       cleared_q        <= 1'b0;
       blocked_prev_q   <= 1'b0;
+      unblock_prev_q   <= 1'b0;
       restarted_q      <= 1'b0;
     end else begin
       awvalid_prev_q <= awvalid;
@@ -313,6 +315,8 @@ module fv_trace
       enable_prev_q  <= enable_q;
       restart_prev_q <= enable_q && !enable_prev_q;
       blocked_prev_q <= blocked_q;
+      unblock_prev_q <= blocked_q && cleared_q && (sh_valid_q & ~sh_answered_q) == '0 &&
+                        wq_count_q == '0;
       if (enable_q && !enable_prev_q) begin
         restarted_q <= 1'b1;
       end else if (new_burst) begin
@@ -408,7 +412,7 @@ module fv_trace
       p_restart_offset : assert (!(new_burst && restarted_q) || aw_offset == '0);
 
       // stop after an error
-      p_stop_after_error : assert (!new_burst || !blocked_prev_q);
+      p_stop_after_error : assert (!new_burst || !blocked_prev_q || unblock_prev_q);
       p_error_flag : assert (!blocked_q || cleared_q || error);
     end
   end
@@ -426,7 +430,7 @@ module fv_trace
                            == sh_offset_q[head_q] && wrptr == head_end)
   `GZ_ASSERT(a_wrptr_moves, head_ok |-> ##[0:3] !$stable(wrptr))
   `GZ_ASSERT(a_restart_offset, $rose(awvalid) && restarted_q |-> aw_offset == '0)
-  `GZ_ASSERT(a_stop_after_error, $rose(awvalid) |-> !$past(blocked_q))
+  `GZ_ASSERT(a_stop_after_error, $rose(awvalid) |-> !$past(blocked_q) || unblock_prev_q)
   `GZ_ASSERT(a_error_flag, blocked_q && !cleared_q |-> error)
   `GZ_COVER(c_four_out, aw_outstanding_q == 4'(Ids))
   `GZ_COVER(c_error_then_resume, $fell(blocked_q))

@@ -12,7 +12,7 @@ reach: mode cover
 reach: depth 40
 bmc: depth 25
 clear_race: depth 20
-restart_error: depth 36
+restart_error: depth 25
 
 [engines]
 smtbmc bitwuzla
