@@ -40,7 +40,7 @@ include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth versions clean coverage formal mutants
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 # LINT
 lint: lint-verilator lint-slang
