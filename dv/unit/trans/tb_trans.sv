@@ -83,6 +83,23 @@ module tb_trans;
     end
   end
 
+  // IDLE MONITOR
+  // A slot driven here sits in one of the recorder's stages for the next
+  // StgTransSrc - StgIdSlot - 1 edges, and idle_o must stay low while it does.
+  localparam int HeldStages = StgTransSrc - StgIdSlot - 1;
+  logic [HeldStages-1:0] slot_held_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_held_q <= '0;
+    end else begin
+      if ((|slot_held_q) && idle) begin
+        fail($sformatf("idle_o high with slots in stages (%b)", slot_held_q));
+      end
+      slot_held_q <= {slot_held_q[HeldStages-2:0], slot.valid};
+    end
+  end
+
   // SOURCE MONITOR
   initial begin
     longint m;
