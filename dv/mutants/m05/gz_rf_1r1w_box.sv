@@ -1,0 +1,18 @@
+// Empty view of the 1R1W RAM, so that both designs cut at its pins.
+(* blackbox *)
+module gz_rf_1r1w #(
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 64,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i,
+    input  logic [Width-1:0] wmask_i
+);
+endmodule
