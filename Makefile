@@ -68,7 +68,7 @@ test:
 
 # MUTANTS
 # Units whose own tests pass; only their rows of the mutant table run.
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= common comp sweep match dict trace trans top regs
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" -j $(JOBS)
