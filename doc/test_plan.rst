@@ -120,7 +120,9 @@ The unit testbenches drive one unit against a behavioural model of their
 own: ``trans_unit_*`` (merge buffer, run register, write-back, stash,
 saturation), ``dict_unit_*``, ``comp_*`` (compression rules, window, every
 depth, runaway cuts, narrow signature), ``match_*`` (job queue, engine,
-collisions, drops, arbitration), ``trig_unit`` and ``regs_unit``. The model
+collisions, drops, arbitration), ``sweep_unit_*`` (full sweeps and cancel),
+``trace_unit_alternate_*`` (event and sweep records alternate),
+``trig_unit`` and ``regs_unit``. The model
 itself has a self-test with two replays in Python (``dv/model``), run first
 by ``make test``.
 
@@ -450,3 +452,30 @@ from any state rather than from reset, so the ``lost_q`` partition fails. On
 the directory it was still splitting the design into partitions after 20
 minutes. A SymbiYosys miter (m10) and the Yosys equivalence passes (m05,
 m18) were used instead.
+
+Latest run
+~~~~~~~~~~
+
+``python3 scripts/mutants.py run --units
+common,comp,sweep,match,dict,trace,trans,top,regs --record`` ran every row
+on the working tree that holds these tests and passed. Every named test
+passed without a fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed (25)
+     - m01, m02, m03, m04, m06, m07, m08, m09, m11, m12, m13, m14, m15, m16,
+       m17, m20, m21, m22, m23, m24, m25, m26, m28, m29, m30
+   * - survived, proved equivalent (3)
+     - m05, m10, m18
+   * - survived, waived (1)
+     - m19
+   * - not run (1)
+     - m27, line gone
+
+Every unit with rows (common, comp, sweep, match, dict, trace, trans, top and
+regs) now has each row killed, proved equivalent, waived or gone, so each
+can join ``MUTANT_UNITS``.
