@@ -87,11 +87,11 @@ def run(command, cwd, log, timeout):
 def prove(path, task):
     """Run one sby task; return (name, status, detail)."""
     name = f"{path.stem}:{task}" if task else path.stem
-    prefix = BUILD / path.stem
-    workdir = Path(f"{prefix}_{task}") if task else prefix
+    # Each task gets a work folder of its own, named with -d: tasks of one file that
+    # share a prefix also share a status database, which parallel runs corrupt.
+    workdir = BUILD / (f"{path.stem}_{task}" if task else path.stem)
     log = BUILD / f"{path.stem}_{task or 'all'}.log"
-    command = ["sby", "-f"]
-    command += ["--prefix", str(prefix), path.name, task] if task else ["-d", str(prefix), path.name]
+    command = ["sby", "-f", "-d", str(workdir), path.name] + ([task] if task else [])
     began = time.time()
     code = run(command, HERE, log, SBY_TIMEOUT)
     seconds = time.time() - began
