@@ -337,13 +337,22 @@ module gz_match_engine
   end
 
   // MAIN CONTEXT
+  // The main context issues from its own step, and the collision state only
+  // gates the result at the end. The shared step above settles too late for
+  // the position, step and queue registers.
+  logic cur_issue_free;
+  logic cur_advance;
   logic cur_done;
   logic cur_drop;
   logic fifo_pop_free;
 
-  assign cur_done = issue_free && !coll_active && step_last;
+  assign cur_issue_free = cur_step.ready && ring_gnt_i
+                          && ((cur_q.kind == JOB_STORE) || pool_gnt_i);
+  assign cur_advance = cur_issue_free && !coll_active;
+  assign cur_done = cur_advance && cur_step.last;
   assign cur_drop = flush && (c_q.tag == cur_tag_q);
-  assign fifo_pop_free = fifo_valid && !coll_active && (!cur_valid_q || cur_done);
+  assign fifo_pop_free = fifo_valid && !coll_active
+                         && (!cur_valid_q || (cur_issue_free && cur_step.last));
   assign fifo_pop = fifo_pop_free && !flush;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -368,7 +377,7 @@ module gz_match_engine
       cur_pos_q   <= fifo_job.start;
     end else if (cur_done) begin
       cur_valid_q <= 1'b0;
-    end else if (issue_free && !coll_active) begin
+    end else if (cur_advance) begin
       cur_step_q <= cur_step_q + 6'd1;
       cur_pos_q  <= cur_pos_q + PosW'(4);
     end
