@@ -73,19 +73,6 @@ module gz_match_engine
     return carry_needed == carry_made;
   endfunction
 
-  typedef enum logic [3:0] {
-    CO_IDLE,
-    CO_LOOKUP,
-    CO_LOOKUP_WAIT,
-    CO_SCAN,
-    CO_READ,
-    CO_COMPARE,
-    CO_INSERT,
-    CO_INSERT_WAIT,
-    CO_STORE,
-    CO_FINISH
-  } coll_e;
-
   typedef enum logic {
     OP_SET_ONE = 1'b0,  // new entry, count 1
     OP_INC     = 1'b1
@@ -141,18 +128,15 @@ module gz_match_engine
   logic [5:0] cur_step_q;
   logic [PosW-1:0] cur_pos_q;  // ring position of the step, start + 4 * step
 
-  coll_e coll_q;
-  job_t coll_job_q;
-  logic [ChunkW-1:0] coll_head_q;
-  logic [DirIdxW-1:0] coll_index_q;
-  job_kind_e coll_kind_q;
-  logic [5:0] coll_step_q;
-  logic [PosW-1:0] coll_pos_q;
-  logic coll_wait_q;  // a collision step is in flight
-  logic [HitW-1:0] coll_hits_q;
-  logic [NumBanks-1:0][DirSetW-1:0] coll_sets_q;
-
   logic coll_active;
+  logic coll_valid;
+  job_kind_e coll_kind;
+  job_t coll_job;
+  logic [ChunkW-1:0] coll_head;
+  logic [DirIdxW-1:0] coll_index;
+  logic [5:0] coll_step_index;
+  logic [PosW-1:0] coll_pos;
+
   logic ctx_valid;
   job_kind_e ctx_kind;
   job_t ctx_job;
@@ -160,16 +144,14 @@ module gz_match_engine
   logic [DirIdxW-1:0] ctx_index;
   logic [5:0] ctx_step;
 
-  assign coll_active = (coll_q != CO_IDLE);
-
   always_comb begin
     if (coll_active) begin
-      ctx_valid = ((coll_q == CO_COMPARE) || (coll_q == CO_STORE)) && !coll_wait_q;
-      ctx_kind  = coll_kind_q;
-      ctx_job   = coll_job_q;
-      ctx_head  = coll_head_q;
-      ctx_index = coll_index_q;
-      ctx_step  = coll_step_q;
+      ctx_valid = coll_valid;
+      ctx_kind  = coll_kind;
+      ctx_job   = coll_job;
+      ctx_head  = coll_head;
+      ctx_index = coll_index;
+      ctx_step  = coll_step_index;
     end else begin
       ctx_valid = cur_valid_q;
       ctx_kind  = cur_q.kind;
@@ -252,18 +234,18 @@ module gz_match_engine
       cur_valid_q, cur_q.kind, cur_q.length_m1, cur_step_q, cur_pos_q, recv_i, op_room, step_c_write
   );
   assign coll_step = step_of(
-      ((coll_q == CO_COMPARE) || (coll_q == CO_STORE)) && !coll_wait_q,
-      coll_kind_q,
-      coll_job_q.length_m1,
-      coll_step_q,
-      coll_pos_q,
+      coll_valid,
+      coll_kind,
+      coll_job.length_m1,
+      coll_step_index,
+      coll_pos,
       recv_i,
       op_room,
       step_c_write
   );
   assign ctx_step_info = coll_active ? coll_step : cur_step;
 
-  assign step_pos = coll_active ? coll_pos_q : cur_pos_q;
+  assign step_pos = coll_active ? coll_pos : cur_pos_q;
   assign step_last = ctx_step_info.last;
   assign step_tokens = ctx_step_info.tokens;
   assign step_ready = ctx_step_info.ready;
@@ -398,6 +380,7 @@ module gz_match_engine
   logic op_pop;
   op_t  op;
   logic coll_op_push;
+  logic coll_op_store;
   op_t  coll_op;
 
   always_comb begin
@@ -431,162 +414,44 @@ module gz_match_engine
   );
 
   // COLLISION SEARCH
-  // A failed compare looks the signature up again and compares with every
-  // entry found, then stores the transaction late when all of them differ.
-  logic [$clog2(HitW)-1:0] scan_bit;
-  logic [DirIdxW-1:0] scan_index;
-  logic [HitW-1:0] scan_hits;
-
-  always_comb begin
-    scan_bit = '0;
-    for (int k = HitW - 1; k >= 0; k--) begin
-      if (coll_hits_q[k]) begin
-        scan_bit = ($clog2(HitW))'(k);
-      end
-    end
-    if (scan_bit >= ($clog2(HitW))'(NumBanks * NumWays)) begin
-      scan_index = DirStashBase + DirIdxW'(scan_bit[StashW-1:0]);
-    end else begin
-      scan_index = way_index(scan_bit[3:2], coll_sets_q[scan_bit[3:2]], scan_bit[1:0]);
-    end
-    scan_hits = coll_hits_q;
-    scan_hits[scan_bit] = 1'b0;
-  end
-
   logic c_coll_done;
 
   assign c_coll_done = c_q.valid && c_q.coll;
-  assign dir_req_o.valid = (coll_q == CO_LOOKUP) || (coll_q == CO_INSERT);
-  assign dir_req_o.insert = (coll_q == CO_INSERT);
-  assign dir_req_o.runaway = coll_job_q.runaway;
-  assign dir_req_o.signature = coll_job_q.signature;
-  assign dir_req_o.length_m1 = coll_job_q.length_m1;
-  assign dir_rd_req_o = (coll_q == CO_READ);
-  assign dir_rd_index_o = coll_index_q;
 
-  always_comb begin
-    coll_op_push = 1'b0;
-    coll_op.op = (coll_q == CO_STORE) ? OP_SET_ONE : OP_INC;
-    coll_op.late = (coll_q == CO_STORE);
-    coll_op.runaway = coll_job_q.runaway;
-    coll_op.dir_index = coll_index_q;
-    if (c_coll_done && c_q.last && ((coll_q == CO_STORE) || c_match)) begin
-      coll_op_push = 1'b1;
-    end
-  end
+  gz_match_coll u_coll (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .flush_i       (flush),
+      .miss_index_i  (c_q.dir_index),
+      .miss_job_i    (c_job_q),
+      .issue_i       (issue),
+      .step_done_i   (c_coll_done),
+      .step_last_i   (c_q.last),
+      .step_match_i  (c_match),
+      .active_o      (coll_active),
+      .step_valid_o  (coll_valid),
+      .kind_o        (coll_kind),
+      .job_o         (coll_job),
+      .head_o        (coll_head),
+      .index_o       (coll_index),
+      .step_o        (coll_step_index),
+      .pos_o         (coll_pos),
+      .op_push_o     (coll_op_push),
+      .op_store_o    (coll_op_store),
+      .dir_req_o     (dir_req_o),
+      .dir_gnt_i     (dir_gnt_i),
+      .dir_rsp_i     (dir_rsp_i),
+      .dir_rd_req_o  (dir_rd_req_o),
+      .dir_rd_index_o(dir_rd_index_o),
+      .dir_rd_ack_i  (dir_rd_ack_i),
+      .dir_rd_row_i  (dir_rd_row_i)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coll_q <= CO_IDLE;
-      coll_step_q <= '0;
-      coll_pos_q <= '0;
-      coll_wait_q <= 1'b0;
-      coll_hits_q <= '0;
-      coll_index_q <= '0;
-    end else if (clear_i) begin
-      coll_q <= CO_IDLE;
-      coll_wait_q <= 1'b0;
-    end else begin
-      if (issue && coll_active) begin
-        coll_wait_q <= 1'b1;
-      end
-      case (coll_q)
-        CO_IDLE: begin
-          if (flush) begin
-            coll_index_q <= c_q.dir_index;
-            coll_q <= CO_LOOKUP;
-          end
-        end
-        CO_LOOKUP: begin
-          if (dir_gnt_i) begin
-            coll_q <= CO_LOOKUP_WAIT;
-          end
-        end
-        CO_LOOKUP_WAIT: begin
-          if (dir_rsp_i.valid) begin
-            coll_hits_q <= dir_rsp_i.hits;
-            coll_sets_q <= dir_rsp_i.sets;
-            coll_q <= CO_SCAN;
-          end
-        end
-        CO_SCAN: begin
-          if (coll_hits_q == '0) begin
-            coll_q <= CO_INSERT;
-          end else begin
-            coll_hits_q  <= scan_hits;
-            coll_index_q <= scan_index;
-            if (scan_index != coll_job_q.dir_index) begin
-              coll_q <= CO_READ;
-            end
-          end
-        end
-        CO_READ: begin
-          if (dir_rd_ack_i) begin
-            if (dir_rd_row_i.length_m1 == coll_job_q.length_m1) begin
-              coll_head_q <= dir_rd_row_i.head;
-              coll_kind_q <= JOB_COMPARE;
-              coll_step_q <= '0;
-              coll_pos_q <= coll_job_q.start;
-              coll_q <= CO_COMPARE;
-            end else begin
-              coll_q <= CO_SCAN;
-            end
-          end
-        end
-        CO_COMPARE: begin
-          if (c_coll_done) begin
-            coll_wait_q <= 1'b0;
-            coll_step_q <= coll_step_q + 6'd1;
-            coll_pos_q  <= coll_pos_q + PosW'(4);
-            if (!c_match) begin
-              coll_q <= CO_SCAN;
-            end else if (c_q.last) begin
-              coll_q <= CO_FINISH;
-            end
-          end
-        end
-        CO_INSERT: begin
-          if (dir_gnt_i) begin
-            coll_q <= CO_INSERT_WAIT;
-          end
-        end
-        CO_INSERT_WAIT: begin
-          if (dir_rsp_i.valid && dir_rsp_i.insert_ok) begin
-            coll_head_q <= dir_rsp_i.head;
-            coll_index_q <= dir_rsp_i.dir_index;
-            coll_kind_q <= JOB_STORE;
-            coll_step_q <= '0;
-            coll_pos_q <= coll_job_q.start;
-            coll_q <= CO_STORE;
-          end else if (dir_rsp_i.valid) begin
-            coll_q <= CO_FINISH;
-          end
-        end
-        CO_STORE: begin
-          if (c_coll_done) begin
-            coll_wait_q <= 1'b0;
-            coll_step_q <= coll_step_q + 6'd1;
-            coll_pos_q  <= coll_pos_q + PosW'(4);
-            if (c_q.last) begin
-              coll_q <= CO_FINISH;
-            end
-          end
-        end
-        CO_FINISH: begin
-          coll_q <= CO_IDLE;
-        end
-        default: begin
-          coll_q <= CO_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (flush) begin
-      coll_job_q <= c_job_q;
-    end
-  end
+  assign coll_op.op = coll_op_store ? OP_SET_ONE : OP_INC;
+  assign coll_op.late = coll_op_store;
+  assign coll_op.runaway = coll_job.runaway;
+  assign coll_op.dir_index = coll_index;
 
   // COUNTS
   // A count is read, incremented and written in the next cycle. The last
@@ -722,16 +587,15 @@ module gz_match_engine
   assign late_o = op_pop && op.late;
   assign sat_o = op_pop && evt_pending.sat;
 
-  // The row read in the search needs only the head and the length, and the
-  // queue level is not used because the decision checks its ready.
-  logic unused_inputs;
-  assign unused_inputs = ^{dir_rd_row_i.signature, dir_rd_row_i.runaway, fifo_count};
+  // The queue level is not used because the decision checks its ready.
+  logic unused_count;
+  assign unused_count = ^fifo_count;
 
   // RING OCCUPANCY
   // The collision search comes first and is given apart, so that its state
   // picks between two ring distances rather than feeding one.
   assign oldest_coll_valid_o = coll_active;
-  assign oldest_coll_o = coll_job_q.start;
+  assign oldest_coll_o = coll_job.start;
 
   always_comb begin
     oldest_valid_o = 1'b1;

@@ -58,6 +58,7 @@ UNITS = [
 TEST_CHOICE = {
     "rtl/gz_txn.sv": ["match_txn_smoke"],
     "rtl/gz_match_engine.sv": ["match_collide_s1"],
+    "rtl/gz_match_coll.sv": ["match_collide_s1"],
     "rtl/gz_match_dir.sv": ["match_same_set_s1"],
     "rtl/gz_match_pool.sv": ["match_fill_s1"],
     "rtl/gz_match_ring.sv": ["match_drops_s1"],

@@ -17,6 +17,7 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/gz_match_ring.sv
 rtl/gz_match_pool.sv
 rtl/gz_match_dir.sv
+rtl/gz_match_coll.sv
 rtl/gz_match_engine.sv
 rtl/gz_match.sv
 dv/unit/match/tb_match_pkg.sv

@@ -21,6 +21,7 @@ rtl/gz_comp.sv
 rtl/gz_match_ring.sv
 rtl/gz_match_pool.sv
 rtl/gz_match_dir.sv
+rtl/gz_match_coll.sv
 rtl/gz_match_engine.sv
 rtl/gz_match.sv
 rtl/gz_txn.sv
