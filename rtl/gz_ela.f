@@ -17,6 +17,7 @@ rtl/common/gz_rst_sync.sv
 
 // UNITS
 rtl/gz_probe.sv
+rtl/gz_dict_run.sv
 rtl/gz_dict.sv
 rtl/gz_trans_keys.sv
 rtl/gz_trans.sv

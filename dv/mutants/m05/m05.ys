@@ -2,16 +2,16 @@
 # left out of the match, because they differ while stage 4 holds no slot.
 # The RAMs that equiv_make shares between the copies are cut into free inputs
 # for the induction, which has no model of a black box.
-read_slang -DSYNTHESIS -I{root}/rtl --top gz_dict {root}/rtl/gz_pkg.sv {root}/rtl/gz_hash_pkg.sv {root}/rtl/common/gz_dleft_choose.sv {root}/rtl/common/gz_dleft_stash.sv {here}/gz_rf_1r1w_box.sv {root}/rtl/gz_dict.sv
-prep -top gz_dict
+read_slang -DSYNTHESIS -I{root}/rtl --top gz_dict_run {root}/rtl/gz_pkg.sv {here}/gz_rf_1r1w_box.sv {root}/rtl/gz_dict_run.sv
+prep -top gz_dict_run
 flatten
-rename gz_dict gold
+rename gz_dict_run gold
 design -stash gold
 
-read_slang -DSYNTHESIS -I{root}/rtl --top gz_dict_mutant {root}/rtl/gz_pkg.sv {root}/rtl/gz_hash_pkg.sv {root}/rtl/common/gz_dleft_choose.sv {root}/rtl/common/gz_dleft_stash.sv {here}/gz_rf_1r1w_box.sv {gate}
-prep -top gz_dict_mutant
+read_slang -DSYNTHESIS -I{root}/rtl --top gz_dict_run_mutant {root}/rtl/gz_pkg.sv {here}/gz_rf_1r1w_box.sv {gate}
+prep -top gz_dict_run_mutant
 flatten
-rename gz_dict_mutant gate
+rename gz_dict_run_mutant gate
 design -stash gate
 
 design -copy-from gold -as gold gold

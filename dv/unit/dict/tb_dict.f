@@ -8,5 +8,6 @@ rtl/common/gz_dleft_stash.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/gz_probe.sv
+rtl/gz_dict_run.sv
 rtl/gz_dict.sv
 dv/unit/dict/tb_dict.sv

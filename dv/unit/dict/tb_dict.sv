@@ -685,36 +685,44 @@ module tb_dict;
   task automatic preset_count(int id, logic [CountW-1:0] count);
     case (id / 128)
       0: begin
-        u_dict.u_count.g_macros.g_row[0].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
-        u_dict.u_count_copy.g_macros.g_row[0].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count.g_macros.g_row[0].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count_copy.g_macros.g_row[0].g_col[0].g_rf128.u_macro.mem[id%128] =
+            64'(count);
       end
       1: begin
-        u_dict.u_count.g_macros.g_row[1].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
-        u_dict.u_count_copy.g_macros.g_row[1].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count.g_macros.g_row[1].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count_copy.g_macros.g_row[1].g_col[0].g_rf128.u_macro.mem[id%128] =
+            64'(count);
       end
       2: begin
-        u_dict.u_count.g_macros.g_row[2].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
-        u_dict.u_count_copy.g_macros.g_row[2].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count.g_macros.g_row[2].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count_copy.g_macros.g_row[2].g_col[0].g_rf128.u_macro.mem[id%128] =
+            64'(count);
       end
       3: begin
-        u_dict.u_count.g_macros.g_row[3].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
-        u_dict.u_count_copy.g_macros.g_row[3].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count.g_macros.g_row[3].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count_copy.g_macros.g_row[3].g_col[0].g_rf128.u_macro.mem[id%128] =
+            64'(count);
       end
       4: begin
-        u_dict.u_count.g_macros.g_row[4].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
-        u_dict.u_count_copy.g_macros.g_row[4].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count.g_macros.g_row[4].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count_copy.g_macros.g_row[4].g_col[0].g_rf128.u_macro.mem[id%128] =
+            64'(count);
       end
       5: begin
-        u_dict.u_count.g_macros.g_row[5].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
-        u_dict.u_count_copy.g_macros.g_row[5].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count.g_macros.g_row[5].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count_copy.g_macros.g_row[5].g_col[0].g_rf128.u_macro.mem[id%128] =
+            64'(count);
       end
       6: begin
-        u_dict.u_count.g_macros.g_row[6].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
-        u_dict.u_count_copy.g_macros.g_row[6].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count.g_macros.g_row[6].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count_copy.g_macros.g_row[6].g_col[0].g_rf128.u_macro.mem[id%128] =
+            64'(count);
       end
       7: begin
-        u_dict.u_count.g_macros.g_row[7].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
-        u_dict.u_count_copy.g_macros.g_row[7].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count.g_macros.g_row[7].g_col[0].g_rf128.u_macro.mem[id%128] = 64'(count);
+        u_dict.u_run.u_count_copy.g_macros.g_row[7].g_col[0].g_rf128.u_macro.mem[id%128] =
+            64'(count);
       end
       default: begin
         $display("preset: ID %0d has no RAM word", id);
