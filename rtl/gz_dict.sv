@@ -49,6 +49,8 @@ module gz_dict
   // TABLE STATE
   logic [NumBanks-1:0][DictSets-1:0][NumWays-1:0] valid_q;
   key_loc_t key_write_q;
+  way_map_t write_map_q;  // key_write_q decoded, for the valid bits only
+  logic clear_q;
   logic [VecW-1:0] key_write_data_q;
   key_loc_t key_write_prev_q;
   logic [NumBanks-1:0][NumWays-1:0][VecW-1:0] key_rdata;
@@ -160,6 +162,7 @@ module gz_dict
   logic [VecW-1:0] s4_vec_q;
   logic [VecW-1:0] s5_vec_q;
 
+  way_map_t s2_written;
   way_map_t s2_occupied;
   way_map_t s2_unseen;
   way_map_t s2_hit;
@@ -178,8 +181,9 @@ module gz_dict
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int w = 0; w < NumWays; w++) begin
-        s2_occupied[b][w] = valid_q[b][s2_set_q[b]][w];
-        s2_unseen[b][w] = writes_way(key_write_q, s2_set_q[b], BankW'(b), WayW'(w)) ||
+        s2_written[b][w] = writes_way(key_write_q, s2_set_q[b], BankW'(b), WayW'(w));
+        s2_occupied[b][w] = !clear_q && (valid_q[b][s2_set_q[b]][w] || s2_written[b][w]);
+        s2_unseen[b][w] = s2_written[b][w] ||
             writes_way(key_write_prev_q, s2_set_q[b], BankW'(b), WayW'(w));
         s2_hit[b][w] = s2_occupied[b][w] && !s2_unseen[b][w] && (key_rdata[b][w] == s2_vec_q);
       end
@@ -351,16 +355,35 @@ module gz_dict
   );
 
   // Valid bits and key write
+  // valid_q lags the table by one cycle, taking each insert from write_map_q and each clear
+  // from clear_q, so that its 1,024 enables start at flops and not at the insert decision.
+  // Lookups add the pending insert and clear back in. The read port reads valid_q one cycle
+  // after rd_start, when it holds the table as it was at rd_start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      write_map_q <= '0;
+      clear_q <= 1'b0;
       key_write_q <= '0;
       key_write_prev_q <= '0;
     end else begin
-      if (clear_i) begin
+      if (clear_q) begin
         valid_q <= '0;
-      end else if (s3_insert_ram) begin
-        valid_q[insert_bank][s3_set_q[insert_bank]][insert_way] <= 1'b1;
+      end else begin
+        for (int b = 0; b < NumBanks; b++) begin
+          for (int w = 0; w < NumWays; w++) begin
+            if (write_map_q[b][w]) begin
+              valid_q[b][key_write_q.set][w] <= 1'b1;
+            end
+          end
+        end
+      end
+      clear_q <= clear_i;
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int w = 0; w < NumWays; w++) begin
+          write_map_q[b][w] <= s3_insert_ram && (insert_bank == BankW'(b)) &&
+                               (insert_way == WayW'(w));
+        end
       end
       key_write_q.valid <= s3_insert_ram;
       if (s3_insert_ram) begin
@@ -470,16 +493,15 @@ module gz_dict
   state_entry_t rd_data_q;
   logic r1_is_stash;
   logic r1_is_ovf;
+  logic r1_valid;
   logic [VecW-1:0] r1_key;
 
   assign rd_start = rd_req_i && !rd_busy_q;
   assign rd_is_stash = rd_index_i[IdW-1] && (rd_index_i[RamIndexW-1:StashW] == '0);
 
+  // Stash and overflow entries only. A RAM entry takes its valid bit from valid_q at r1.
   always_comb begin
-    if (!rd_index_i[IdW-1]) begin
-      rd_valid = valid_q[rd_index_i[RamIndexW-1-:BankW]][rd_index_i[WayW+:DictSetW]]
-                        [rd_index_i[WayW-1:0]];
-    end else if (rd_is_stash) begin
+    if (rd_is_stash) begin
       rd_valid = stash_valid[rd_index_i[StashW-1:0]];
     end else begin
       rd_valid = (rd_index_i == OverflowId);
@@ -512,7 +534,9 @@ module gz_dict
   end
 
   assign r1_is_stash = r1_index_q[IdW-1] && (r1_index_q != OverflowId);
-  assign r1_is_ovf   = (r1_index_q == OverflowId);
+  assign r1_is_ovf = (r1_index_q == OverflowId);
+  assign r1_valid = r1_index_q[IdW-1] ? r1_valid_q :
+      valid_q[r1_index_q[RamIndexW-1-:BankW]][r1_index_q[WayW+:DictSetW]][r1_index_q[WayW-1:0]];
 
   always_comb begin
     if (r1_is_ovf) begin
@@ -533,9 +557,9 @@ module gz_dict
     end else begin
       rd_ack_q <= r1_active_q;
       if (r1_active_q) begin
-        rd_data_q.valid <= r1_valid_q;
-        rd_data_q.vec   <= r1_valid_q ? r1_key : '0;
-        rd_data_q.count <= r1_valid_q ? r1_count : '0;
+        rd_data_q.valid <= r1_valid;
+        rd_data_q.vec   <= r1_valid ? r1_key : '0;
+        rd_data_q.count <= r1_valid ? r1_count : '0;
       end
     end
   end
@@ -551,12 +575,27 @@ module gz_dict
   assign hit_id = way_id(hit_bank, s3_set_q[hit_bank], hit_way);
   assign hit_stash_id = StashIdBase | IdW'(hit_slot);
 
+  logic [IdW-1:0] insert_id;
+  logic [IdW-1:0] write_id;
+  logic insert_taken;
+
+  assign insert_id = way_id(insert_bank, s3_set_q[insert_bank], insert_way);
+  assign write_id = way_id(key_write_q.bank, key_write_q.set, key_write_q.way);
+  assign insert_taken = valid_q[insert_bank][s3_set_q[insert_bank]][insert_way] ||
+                        (key_write_q.valid && (insert_id == write_id));
+
+  way_map_t write_map_ref;
+
+  always_comb begin
+    write_map_ref = '0;
+    write_map_ref[key_write_q.bank][key_write_q.way] = key_write_q.valid;
+  end
 `endif
 
   `GZ_ASSERT_INIT(a_stages, (StgProbe == 1) && (StgIdSlot == 5) && (StgDictSrc == 8))
   `GZ_ASSERT(a_hit_onehot, s3_lookup |-> $onehot0({s3_hit_q, s3_stash_hit_q}))
-  `GZ_ASSERT(a_insert_free,
-             s3_insert_ram |-> !valid_q[insert_bank][s3_set_q[insert_bank]][insert_way])
+  `GZ_ASSERT(a_insert_free, s3_insert_ram |-> clear_q || !insert_taken)
+  `GZ_ASSERT(a_write_map, write_map_q == write_map_ref)
   `GZ_ASSERT(a_forward_agrees_ram, s3_lookup && s3_forward_q[0] && s3_ram_hit |-> s4_id == hit_id)
   `GZ_ASSERT(a_forward_agrees_stash,
              s3_lookup && s3_forward_q[0] && s3_stash_hit |-> s4_id == hit_stash_id)
