@@ -46,7 +46,7 @@ UNITS = [
     (r"rtl/gz_(comp\w*|idle)\.sv", "comp"),
     (r"rtl/gz_(match\w*|txn)\.sv", "match"),
     (r"rtl/gz_trans\w*\.sv", "trans"),
-    (r"rtl/gz_dict\.sv", "dict"),
+    (r"rtl/gz_dict\w*\.sv", "dict"),
     (r"rtl/gz_probe\.sv", "probe"),
     (r"rtl/gz_trace\.sv", "trace"),
     (r"rtl/gz_sweep\.sv", "sweep"),
