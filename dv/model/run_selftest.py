@@ -11,7 +11,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "model" / "selftest"
-SOURCES = ["dv/tb/gz_model_pkg.sv", "dv/model/gz_model_selftest.sv"]
+SOURCES = ["dv/tb/gz_regmap_pkg.sv", "dv/tb/gz_model_pkg.sv", "dv/model/gz_model_selftest.sv"]
 
 
 def run(command, **options):

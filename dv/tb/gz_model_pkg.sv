@@ -1,5 +1,6 @@
 // Transaction-level reference model and scoreboard of Guzheng-ELA.
 package gz_model_pkg;
+  import gz_regmap_pkg::*;
 
   // Members are read by the testbench outside this file, and the constant set follows the
   // register map whole.
@@ -7,9 +8,9 @@ package gz_model_pkg;
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off DECLFILENAME */
 
-  // Constants and helpers of the model, kept in a class so that a testbench importing this
-  // package and its own register constants sees no clash
-  virtual class gz_model_defs;
+  // Constants and helpers of the model. They live in a class, with the register fields as
+  // int unsigned, so that a testbench importing this package keeps its own int view.
+  virtual class gz_model_defs extends gz_regmap_fields #(int unsigned);
     // RUN STATES
     localparam int unsigned StDisarmed = 0;
     localparam int unsigned StArmed = 1;
@@ -17,9 +18,6 @@ package gz_model_pkg;
     localparam int unsigned StHalted = 3;
 
     // GEOMETRY
-    localparam int unsigned OverflowId = 2047;
-    localparam int unsigned DictEntries = 1040;
-    localparam int unsigned TransEntries = 4128;
     localparam int unsigned DirEntries = 2064;
     localparam int unsigned PoolChunks = 2048;
     localparam int unsigned TriggerDelay = 16;
@@ -36,98 +34,7 @@ package gz_model_pkg;
     localparam int unsigned SrcNewTxn = 5;
     localparam int unsigned SrcLateTxn = 6;
     localparam int unsigned SrcTxnSat = 7;
-
-    // IRQ_STATUS BITS
-    localparam int unsigned IrqDictFull = 8;
-    localparam int unsigned IrqTransFull = 9;
-    localparam int unsigned IrqDirFull = 10;
-    localparam int unsigned IrqCmdErr = 11;
-    localparam int unsigned IrqTblDone = 12;
-    localparam int unsigned IrqHalted = 13;
-    localparam int unsigned IrqDisarmed = 14;
-    localparam int unsigned IrqEvtDrop = 15;
-    localparam int unsigned IrqTrigMerged = 16;
-    localparam int unsigned IrqTxnDrop = 17;
-    localparam int unsigned IrqTraceErr = 18;
-    localparam int unsigned IrqTraceWmark = 19;
-    localparam int unsigned IrqSweepDone = 20;
     localparam int unsigned IrqLateTxn = 6;
-
-    // COMMANDS
-    localparam int unsigned CmdArm = 0;
-    localparam int unsigned CmdDisarm = 1;
-    localparam int unsigned CmdClear = 2;
-    localparam int unsigned CmdPreload = 3;
-    localparam int unsigned CmdTblRead = 4;
-    localparam int unsigned CmdEvtPop = 5;
-    localparam int unsigned CmdSweepStart = 6;
-    localparam int unsigned CmdSweepCancel = 7;
-    localparam int unsigned CmdTraceErrClr = 8;
-
-    // REGISTER OFFSETS
-    localparam bit [11:0] RegId = 12'h000;
-    localparam bit [11:0] RegVersion = 12'h004;
-    localparam bit [11:0] RegCmd = 12'h008;
-    localparam bit [11:0] RegStatus = 12'h00C;
-    localparam bit [11:0] RegIrqStatus = 12'h010;
-    localparam bit [11:0] RegIrqEnable = 12'h014;
-    localparam bit [11:0] RegError = 12'h018;
-    localparam bit [11:0] RegLaneSelLo = 12'h020;
-    localparam bit [11:0] RegLaneSelHi = 12'h024;
-    localparam bit [11:0] RegVecMaskLo = 12'h028;
-    localparam bit [11:0] RegVecMaskHi = 12'h02C;
-    localparam bit [11:0] RegIdleValueLo = 12'h030;
-    localparam bit [11:0] RegIdleValueHi = 12'h034;
-    localparam bit [11:0] RegIdleCareLo = 12'h038;
-    localparam bit [11:0] RegIdleCareHi = 12'h03C;
-    localparam bit [11:0] RegIdleCfg = 12'h040;
-    localparam bit [11:0] RegCompCfg = 12'h044;
-    localparam bit [11:0] RegTrigEnable = 12'h048;
-    localparam bit [11:0] RegEvtEnable = 12'h04C;
-    localparam bit [11:0] RegTblCtrl = 12'h060;
-    localparam bit [11:0] RegTblIndex = 12'h064;
-    localparam bit [11:0] RegTblStatus = 12'h068;
-    localparam bit [11:0] RegTblData0 = 12'h070;
-    localparam bit [11:0] RegPreFromLo = 12'h090;
-    localparam bit [11:0] RegPreFromHi = 12'h094;
-    localparam bit [11:0] RegPreToLo = 12'h098;
-    localparam bit [11:0] RegPreToHi = 12'h09C;
-    localparam bit [11:0] RegPreFlags = 12'h0A0;
-    localparam bit [11:0] RegPreCountLo = 12'h0A4;
-    localparam bit [11:0] RegPreCountHi = 12'h0A8;
-    localparam bit [11:0] RegEvtData0 = 12'h0B0;
-    localparam bit [11:0] RegEvtStatus = 12'h0C0;
-    localparam bit [11:0] RegSamplesLo = 12'h100;
-    localparam bit [11:0] RegSamplesHi = 12'h104;
-    localparam bit [11:0] RegUnarmedLo = 12'h108;
-    localparam bit [11:0] RegUnarmedHi = 12'h10C;
-    localparam bit [11:0] RegTimestampLo = 12'h110;
-    localparam bit [11:0] RegTimestampHi = 12'h114;
-    localparam bit [11:0] RegStatesUsed = 12'h118;
-    localparam bit [11:0] RegTransUsed = 12'h11C;
-    localparam bit [11:0] RegStateOvfLo = 12'h120;
-    localparam bit [11:0] RegStateOvfHi = 12'h124;
-    localparam bit [11:0] RegTransOvfLo = 12'h128;
-    localparam bit [11:0] RegTransOvfHi = 12'h12C;
-    localparam bit [11:0] RegTrigMerged = 12'h130;
-    localparam bit [11:0] RegEvtDrops = 12'h134;
-    localparam bit [11:0] RegTxnUsed = 12'h140;
-    localparam bit [11:0] RegTxnNew = 12'h144;
-    localparam bit [11:0] RegTxnLate = 12'h168;
-    localparam bit [11:0] RegPoolFree = 12'h16C;
-    localparam bit [11:0] RegIdleId0 = 12'h180;
-    localparam bit [11:0] RegIdleId7 = 12'h19C;
-    localparam bit [11:0] RegTraceCtrl = 12'h1C0;
-    localparam bit [11:0] RegTraceBaseLo = 12'h1C4;
-    localparam bit [11:0] RegTraceBaseHi = 12'h1C8;
-    localparam bit [11:0] RegTraceSize = 12'h1CC;
-    localparam bit [11:0] RegTraceRdptr = 12'h1D0;
-    localparam bit [11:0] RegTraceWrptr = 12'h1D4;
-    localparam bit [11:0] RegTraceWmark = 12'h1D8;
-    localparam bit [11:0] RegTraceLost = 12'h1DC;
-    localparam bit [11:0] RegTraceStatus = 12'h1E0;
-    localparam bit [11:0] RegSweepCtrl = 12'h1E4;
-    localparam bit [11:0] RegSweepStatus = 12'h1E8;
 
     // TRANSACTION COUNTERS, one word each from TXN_NEW
     localparam int unsigned TxnNew = 0;
@@ -141,11 +48,6 @@ package gz_model_pkg;
     localparam int unsigned DropPool = 8;
     localparam int unsigned TxnLate = 9;
     localparam int unsigned TxnCounters = 10;
-
-    // TABLE IDS OF THE HASH
-    localparam int unsigned HashDict = 1;
-    localparam int unsigned HashTrans = 2;
-    localparam int unsigned HashDir = 3;
 
     static function bit [63:0] splitmix64(bit [63:0] x);
       bit [63:0] z;

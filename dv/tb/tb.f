@@ -1,5 +1,6 @@
 -f rtl/gz_ela_sim.f
 dv/tb/gz_bus_if.sv
+dv/tb/gz_regmap_pkg.sv
 dv/tb/gz_model_pkg.sv
 dv/tb/gz_axi_pkg.sv
 dv/tb/gz_trace_check_pkg.sv

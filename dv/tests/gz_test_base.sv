@@ -1,5 +1,5 @@
 // Base test: register access, run control and table checks.
-class gz_test;
+class gz_test extends gz_fields;
   string name;
   virtual gz_bus_if vif;
   gz_env env;

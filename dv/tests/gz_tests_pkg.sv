@@ -1,5 +1,6 @@
 // Tests of the Guzheng-ELA top level, one class per +test name.
 package gz_tests_pkg;
+  import gz_regmap_pkg::*;
   import gz_model_pkg::*;
   import gz_env_pkg::*;
   import gz_axi_pkg::*;
@@ -67,11 +68,11 @@ package gz_tests_pkg;
           return test;
         end
         "sweep_states": begin
-          gz_test_sweep test = new(vif, "sweep_states", TableState);
+          gz_test_sweep test = new(vif, "sweep_states", gz_fields::TableState);
           return test;
         end
         "sweep_trans": begin
-          gz_test_sweep test = new(vif, "sweep_trans", TableTrans);
+          gz_test_sweep test = new(vif, "sweep_trans", gz_fields::TableTrans);
           return test;
         end
         "sweep_live": begin
