@@ -251,6 +251,8 @@ package gz_model_pkg;
     bit [127:0] matcher_records[$];
     bit [63:0] signature_keys[26];
     int unsigned sig_bits = 44;
+    int closes;  // closes with symbols since the model was built, cuts included
+    int timed_drops[int];  // drop counter of a close the test has timed, by its number
 
     // result of the last sample
     bit new_txn;
@@ -542,6 +544,13 @@ package gz_model_pkg;
         counters[TxnEmpty] = sat_inc32(counters[TxnEmpty]);
         return;
       end
+      closes++;
+      if (timed_drops.exists(closes - 1)) begin
+        drop(timed_drops[closes-1]);
+        timed_drops.delete(closes - 1);
+        open_transaction();
+        return;
+      end
       content = content_key(runaway);
       key = {19'b0, runaway, signature};
 
@@ -599,6 +608,12 @@ package gz_model_pkg;
         end
       end
       open_transaction();
+    endfunction
+
+    // A test that times its closes against the engine declares the job queue or ring drop
+    // of the close numbered close_number, counted as closes counts them.
+    function void expect_drop(int close_number, int counter);
+      timed_drops[close_number] = counter;
     endfunction
 
     function void drop(int counter);
