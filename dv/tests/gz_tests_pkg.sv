@@ -11,6 +11,7 @@ package gz_tests_pkg;
   `include "gz_test_ctrl.sv"
   `include "gz_test_trace.sv"
   `include "gz_test_txn.sv"
+  `include "gz_test_matcher.sv"
 
   class gz_test_factory;
     static function gz_test create(string name, virtual gz_bus_if vif);
@@ -153,6 +154,10 @@ package gz_tests_pkg;
         end
         "txn_ovf_idle": begin
           gz_test_txn_ovf_idle test = new(vif);
+          return test;
+        end
+        "txn_matcher": begin
+          gz_test_txn_matcher test = new(vif);
           return test;
         end
         default: return null;
