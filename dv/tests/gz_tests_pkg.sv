@@ -10,6 +10,7 @@ package gz_tests_pkg;
   `include "gz_test_tables.sv"
   `include "gz_test_ctrl.sv"
   `include "gz_test_trace.sv"
+  `include "gz_test_trace_order.sv"
   `include "gz_test_txn.sv"
   `include "gz_test_matcher.sv"
 
@@ -158,6 +159,22 @@ package gz_tests_pkg;
         end
         "txn_matcher": begin
           gz_test_txn_matcher test = new(vif);
+          return test;
+        end
+        "trace_en_after_resp": begin
+          gz_test_trace_order test = new(vif, "trace_en_after_resp", "after_responses");
+          return test;
+        end
+        "trace_en_bursts_out": begin
+          gz_test_trace_order test = new(vif, "trace_en_bursts_out", "bursts_out");
+          return test;
+        end
+        "trace_clr_then_en": begin
+          gz_test_trace_order test = new(vif, "trace_clr_then_en", "clear_first");
+          return test;
+        end
+        "trace_err_disabled": begin
+          gz_test_trace_order test = new(vif, "trace_err_disabled", "disabled");
           return test;
         end
         default: return null;

@@ -1,0 +1,244 @@
+// Top-level tests of the trace writer under enable, disable, error clear and error responses in several orders.
+
+// ENABLE, DISABLE, CLEAR AND ERROR ORDERS
+// Four warm-up bursts answer OKAY, so the failed burst is never at offset zero and a
+// restart at the rewind address can be told from a restart at the buffer start.
+class gz_test_trace_order extends gz_test_trace_base;
+  localparam int Held = 4;  // bursts kept back after the warm-up, seq 4 to 7
+  localparam int FirstHeld = 4;
+  localparam int QuietCycles = 300;
+  localparam int RestartLimit = 4000;
+
+  string order;
+  int failed;
+  int pre_records;  // records read before the buffer starts over
+  bit done;
+
+  function new(virtual gz_bus_if vif, string test_name, string order_name);
+    super.new(test_name, vif, 800_000);
+    order = order_name;
+  endfunction
+
+  // WRITER CONTROL
+  // The enable is written low then high, with TRACE_RDPTR zeroed in between as
+  // software must do before it enables the writer.
+  task restart_writer();
+    write(RegTraceCtrl, 32'd0);
+    write(RegTraceRdptr, 32'd0);
+    write(RegTraceCtrl, 32'd1);
+    sw_rdptr = 0;
+    pre_records = stream.size();
+    tracer.start_buffer(buffer_base, buffer_size, vif.edges);
+  endtask
+
+  task clear_error();
+    command(CmdTraceErrClr);
+    axi.note_error_cleared();
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b0);
+  endtask
+
+  task expect_error_bit(bit expected, string what);
+    bit [31:0] status;
+    read(RegTraceStatus, status);
+    if (status[TraceError] != expected)
+      error($sformatf("%s: TRACE_STATUS 0x%08h, error expected %0d", what, status, expected));
+  endtask
+
+  task expect_wrptr(bit [31:0] expected, string what);
+    bit [31:0] wrptr;
+    read(RegTraceWrptr, wrptr);
+    if (wrptr != expected)
+      error($sformatf("%s: TRACE_WRPTR 0x%0h, expected 0x%0h", what, wrptr, expected));
+  endtask
+
+  task wait_held_bursts();
+    int waited;
+    waited = 0;
+    while (axi.bursts.size() < FirstHeld + Held ||
+           axi.bursts[FirstHeld+Held-1].last_edge < 0) begin
+      cycles(1);
+      if (++waited > RestartLimit) begin
+        error("the four held bursts did not complete their data");
+        break;
+      end
+    end
+  endtask
+
+  task wait_old_responses();
+    int waited;
+    waited = 0;
+    while (!axi.old_done()) begin
+      cycles(1);
+      if (++waited > RestartLimit) begin
+        error("old bursts still without response");
+        break;
+      end
+    end
+  endtask
+
+  task release_old_out_of_order();
+    int order_seq[$];
+    for (int seq = FirstHeld; seq < FirstHeld + Held; seq++)
+      if (axi.bursts[seq].b_edge < 0) order_seq.push_back(seq);
+    order_seq.shuffle();
+    foreach (order_seq[i]) begin
+      axi.release_seq(order_seq[i]);
+      while (axi.bursts[order_seq[i]].b_edge < 0) cycles(1);
+      cycles($urandom_range(40, 5));
+    end
+  endtask
+
+  // The first burst after the clear starts at offset zero, within a bound
+  task expect_restart_at_zero(int first_new);
+    int waited;
+    waited = 0;
+    while (axi.bursts.size() <= first_new && waited++ < RestartLimit) cycles(1);
+    if (axi.bursts.size() <= first_new) begin
+      error($sformatf("no burst within %0d cycles of the clear", RestartLimit));
+      return;
+    end
+    if (axi.bursts[first_new].addr != buffer_base)
+      error($sformatf("restart at 0x%012h, expected the buffer start 0x%012h (the failed burst was at 0x%012h)",
+                      axi.bursts[first_new].addr, buffer_base, axi.bursts[failed].addr));
+    figure($sformatf("first burst after the clear at offset 0x%0h",
+                     axi.bursts[first_new].addr - buffer_base));
+  endtask
+
+  // ERROR
+  // Burst seq answers SLVERR or DECERR, alone or with every held burst
+  task fail_burst(int seq, bit release_every = 1'b0);
+    longint error_edge;
+    axi.forced_resp[seq] = ($urandom_range(1) != 0) ? 2'b10 : 2'b11;
+    if (release_every) axi.release_all();
+    else axi.release_seq(seq);
+    wait_error_response(error_edge);
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b1);
+    failed = axi.first_failed[0];
+    figure($sformatf("burst %0d at offset 0x%0h failed at edge %0d", failed,
+                     axi.bursts[failed].addr - buffer_base, error_edge));
+  endtask
+
+  // ORDERS
+  // Enable toggled while the error is pending and every old burst has answered
+  task enable_after_responses();
+    fail_burst(FirstHeld + $urandom_range(2), 1'b1);
+    wait_old_responses();
+    cycles(50);
+    drain();
+    expect_wrptr(32'(axi.bursts[failed].addr - buffer_base), "before the enable");
+    restart_writer();
+    cycles(20);
+    expect_wrptr(32'd0, "after the enable");
+    expect_error_bit(1'b1, "after the enable");
+    cycles(QuietCycles);
+    clear_error();
+  endtask
+
+  // Enable toggled while the error is pending and old bursts are still out
+  task enable_with_bursts_out();
+    drain();
+    fail_burst(FirstHeld);
+    restart_writer();
+    cycles(QuietCycles);
+    expect_error_bit(1'b1, "with old bursts out");
+    release_old_out_of_order();
+    cycles(20);
+    expect_wrptr(32'd0, "after the old responses");
+    cycles(QuietCycles);
+    clear_error();
+  endtask
+
+  // Error cleared at once, then the enable toggled while the rewind is still pending
+  task clear_then_enable();
+    drain();
+    fail_burst(FirstHeld);
+    clear_error();
+    cycles(10);
+    restart_writer();
+    release_old_out_of_order();
+  endtask
+
+  // Writer disabled with bursts out, the error answered while it is disabled
+  task error_while_disabled();
+    drain();
+    write(RegTraceCtrl, 32'd0);
+    fail_burst(FirstHeld + 1, 1'b1);
+    wait_old_responses();
+    cycles(50);
+    drain();
+    expect_error_bit(1'b1, "while disabled");
+    restart_writer();
+    cycles(20);
+    expect_wrptr(32'd0, "after the enable");
+    cycles(QuietCycles);
+    clear_error();
+  endtask
+
+  // ACCOUNTING
+  // Records read before the restart, the records of the failed bursts, then the records
+  // read from the new buffer
+  function void restart_stream(ref bit [127:0] records[$]);
+    records.delete();
+    for (int i = 0; i < pre_records; i++) records.push_back(stream[i]);
+    foreach (axi.bursts[seq])
+      if (axi.is_failed(seq))
+        foreach (axi.bursts[seq].data[b]) records.push_back(axi.bursts[seq].data[b]);
+    for (int i = pre_records; i < stream.size(); i++) records.push_back(stream[i]);
+  endfunction
+
+  virtual task body();
+    gz_stim_random fresh;
+    bit [31:0] drops;
+    bit [31:0] lost;
+    bit [127:0] records[$];
+    int first_new;
+
+    configure();
+    write(RegIrqEnable, 32'd1 << IrqTraceErr);
+    axi.aw_stall_pct = 10;
+    axi.w_stall_pct = 10;
+    axi.late_apply = 1'b1;
+    axi.hold_all = 1'b1;
+    enable_writer(48'h0000_2000_0B00, 32'h8000);
+
+    fresh = new();
+    arm();
+    push_stim(fresh, 3000);
+    done = 1'b0;
+    fork
+      begin
+        run_samples();
+        done = 1'b1;
+      end
+    join_none
+
+    // warm-up bursts answer OKAY, the next four are held
+    wait_data_complete(Held);
+    for (int seq = 0; seq < Held; seq++) axi.release_seq(seq);
+    wait_held_bursts();
+
+    case (order)
+      "after_responses": enable_after_responses();
+      "bursts_out": enable_with_bursts_out();
+      "clear_first": clear_then_enable();
+      default: error_while_disabled();
+    endcase
+    first_new = axi.old_limit;
+    axi.hold_all = 1'b0;
+    axi.release_all();
+    expect_restart_at_zero(first_new);
+
+    while (!done) cycles(10);
+    disarm();
+    wait_trace_idle();
+    expect_error_bit(1'b0, "at the end");
+    read(RegTraceLost, lost);
+    if (lost != 32'(lost_beats()))
+      error($sformatf("TRACE_LOST %0d, expected %0d records of the failed bursts", lost,
+                      lost_beats()));
+    read_drops(drops);
+    restart_stream(records);
+    account_events(records, lost_beats(), drops, "run");
+    finish_trace();
+  endtask
+endclass
