@@ -242,3 +242,173 @@ class gz_test_trace_order extends gz_test_trace_base;
     finish_trace();
   endtask
 endclass
+
+// ERROR RESPONSE AGAINST TRACE_ERR_CLR
+// Each trial fails one held burst, then writes TRACE_ERR_CLR while a later held burst of
+// the same stop answers with an error a few cycles before, at or after the write. An
+// error response that comes after the edge of the write must leave the error set.
+// Responses well before it are cleared with the first error. Nearer ones are only
+// counted, because the cycles from a response to TRACE_STATUS are not specified.
+class gz_test_trace_clr_race extends gz_test_trace_base;
+  localparam int Trials = 10;  // new-state records run out after about twelve
+  localparam int HeldLimit = 4000;
+
+  int offsets_seen[int];  // trials by response edge minus write edge
+  int set_after;
+  int cleared_before;
+  longint error_edge;
+
+  function new(virtual gz_bus_if vif);
+    super.new("trace_clr_race", vif, 1_500_000);
+  endfunction
+
+  task wait_held(output int first);
+    int waited;
+    int held;
+    waited = 0;
+    first = -1;
+    forever begin
+      held = 0;
+      first = -1;
+      foreach (axi.bursts[seq])
+        if (axi.bursts[seq].held && axi.bursts[seq].b_edge < 0 && axi.bursts[seq].last_edge >= 0)
+        begin
+          if (first < 0) first = seq;
+          held++;
+        end
+      if (held == 4) break;
+      drain();
+      cycles(4);
+      if (++waited > HeldLimit) begin
+        error("four held bursts not seen");
+        first = -1;
+        break;
+      end
+    end
+  endtask
+
+  task wait_response(int seq);
+    int waited;
+    waited = 0;
+    while (axi.bursts[seq].b_edge < 0) begin
+      cycles(1);
+      if (++waited > HeldLimit) begin
+        error($sformatf("burst %0d never answered", seq));
+        break;
+      end
+    end
+  endtask
+
+  task trial(int number, int delay);
+    int first;
+    int second;
+    int bursts_before;
+    longint write_edge;
+    longint offset;
+    bit [31:0] status;
+
+    axi.hold_all = 1'b1;
+    wait_held(first);
+    if (first < 0) return;
+    second = first + 1 + $urandom_range(2);
+
+    // first error, then the clear raced by a second error of the same stop
+    axi.forced_resp[first] = 2'b10;
+    axi.forced_resp[second] = ($urandom_range(1) != 0) ? 2'b10 : 2'b11;
+    axi.release_seq(first);
+    wait_error_response(error_edge);
+    wait_response(first);
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b1);
+    cycles($urandom_range(8, 2));
+    fork
+      begin
+        if (delay < 0) cycles(-delay);
+        command(CmdTraceErrClr);
+        write_edge = vif.edges;
+      end
+      begin
+        if (delay > 0) cycles(delay);
+        axi.release_seq(second);
+      end
+    join
+    wait_response(second);
+    axi.note_error_cleared();
+    offset = axi.bursts[second].b_edge - write_edge;
+    if (!offsets_seen.exists(int'(offset))) offsets_seen[int'(offset)] = 0;
+    offsets_seen[int'(offset)]++;
+
+    // the rest of the stop answers, then the error bit tells which won
+    axi.hold_all = 1'b0;
+    axi.release_all();
+    while (!axi.old_done()) cycles(1);
+    bursts_before = axi.bursts.size();
+    read(RegTraceStatus, status);
+    if (offset >= 1 && !status[TraceError])
+      error($sformatf("trial %0d: error response %0d edges after the TRACE_ERR_CLR write lost (first error at edge %0d)",
+                      number, offset, error_edge));
+    if (offset <= -4 && status[TraceError])
+      error($sformatf("trial %0d: error set after a clear %0d edges after the last response",
+                      number, -offset));
+    if (status[TraceError]) begin
+      set_after++;
+      cycles(200);
+      if (axi.bursts.size() != bursts_before)
+        error($sformatf("trial %0d: burst issued while TRACE_STATUS.error is set", number));
+      command(CmdTraceErrClr);
+    end else begin
+      cleared_before++;
+    end
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b0);
+
+    // writing resumes at the first failed burst
+    begin
+      int waited;
+      waited = 0;
+      while (axi.bursts.size() <= bursts_before && waited++ < HeldLimit) begin
+        drain();
+        cycles(4);
+      end
+    end
+    if (axi.bursts.size() <= bursts_before) error($sformatf("trial %0d: no burst after the clear", number));
+    else if (axi.bursts[bursts_before].addr != axi.bursts[first].addr)
+      error($sformatf("trial %0d: restart at 0x%012h, expected 0x%012h", number,
+                      axi.bursts[bursts_before].addr, axi.bursts[first].addr));
+    drain();
+  endtask
+
+  virtual task body();
+    gz_stim_random fresh;
+    bit [31:0] lost;
+    bit [31:0] status;
+
+    configure();
+    axi.b_delay_min = 0;
+    axi.b_delay_max = 0;
+    enable_writer(48'h0000_4000_0000, 32'h8000);
+
+    fresh = new();
+    arm();
+    push_stim(fresh, 12_000);
+    fork
+      run_samples();
+    join_none
+    for (int t = 0; t < Trials; t++) trial(t, t % 10 - 4);
+    axi.hold_all = 1'b0;
+    axi.release_all();
+    env.bus.queue.delete();
+    disarm();
+    wait_trace_idle();
+    read(RegTraceStatus, status);
+    if (status[TraceError]) error($sformatf("TRACE_STATUS 0x%08h: error at the end", status));
+    read(RegTraceLost, lost);
+    if (lost != 32'(lost_beats()))
+      error($sformatf("TRACE_LOST %0d, expected %0d records of the failed bursts", lost,
+                      lost_beats()));
+    figure($sformatf("trials %0d, error kept %0d, cleared %0d", Trials, set_after,
+                     cleared_before));
+    foreach (offsets_seen[offset])
+      figure($sformatf("second response %0d edges after the write: %0d trials", offset,
+                       offsets_seen[offset]));
+    finish_trace();
+  endtask
+endclass

@@ -173,6 +173,10 @@ package gz_tests_pkg;
           gz_test_trace_order test = new(vif, "trace_clr_then_en", "clear_first");
           return test;
         end
+        "trace_clr_race": begin
+          gz_test_trace_clr_race test = new(vif);
+          return test;
+        end
         "trace_err_disabled": begin
           gz_test_trace_order test = new(vif, "trace_err_disabled", "disabled");
           return test;
