@@ -211,6 +211,67 @@ class gz_test_txn_matcher extends gz_test_txn;
     bursts_sent++;
   endtask
 
+  // One signature at one gap: a new content twice, a colliding content twice, the first
+  // again, a second colliding content, then both colliding contents again
+  task gap_burst(int gap);
+    gz_txn_content burst_contents[$];
+    bit [43:0] burst_signatures[$];
+    gz_txn_content first;
+    gz_txn_content colliding[$];
+    gz_txn_content order[$];
+
+    first = pick("fresh", 8, burst_signatures, burst_contents);
+    if (first == null) begin
+      error($sformatf("gap %0d: no new signature left", gap));
+      return;
+    end
+    foreach (contents[i])
+      if (contents[i] != first && contents[i].signature == first.signature && !is_stored(contents[i]))
+        colliding.push_back(contents[i]);
+    if (colliding.size() < 2) begin
+      $display("gap %0d: signature 0x%0h has %0d colliding contents", gap, first.signature,
+               colliding.size());
+      colliding.push_back(first);
+      colliding.push_back(first);
+    end
+    order = '{first, first, colliding[0], colliding[0], first, colliding[1], colliding[0],
+              colliding[1]};
+    foreach (order[i]) begin
+      push_close(order[i], gap);
+      gaps_seen[gap]++;
+    end
+    push_idle_samples(4);
+    run_samples();
+    wait_matcher($sformatf("gap %0d burst", gap));
+    pop_events();
+    bursts_sent++;
+  endtask
+
+  // Closes of one signature only, so that every close compares and most search
+  task collide_burst();
+    gz_txn_content burst_contents[$];
+    bit [43:0] burst_signatures[$];
+    gz_txn_content known;
+    gz_txn_content family[$];
+    int closes;
+
+    known = pick("known", 8, burst_signatures, burst_contents);
+    if (known == null) return;
+    foreach (contents[i]) if (contents[i].signature == known.signature) family.push_back(contents[i]);
+    closes = $urandom_range(BurstMax, 8);
+    for (int i = 0; i < closes; i++) begin
+      int gap;
+      gap = $urandom_range(GapMax);
+      gaps_seen[gap]++;
+      push_close(family[$urandom_range(family.size()-1)], gap);
+    end
+    push_idle_samples(4);
+    run_samples();
+    wait_matcher("colliding burst");
+    pop_events();
+    bursts_sent++;
+  endtask
+
   // A 256-token close, whose compare takes 64 engine steps, then back-to-back closes that
   // fill the job queue behind it. Closes after the sixteenth and inside the drop window are
   // dropped; the two before it may be, so they are closes of one known content.
@@ -311,8 +372,10 @@ class gz_test_txn_matcher extends gz_test_txn;
     run_samples();
     wait_matcher("long store");
 
+    for (int gap = 0; gap <= GapMax; gap++) gap_burst(gap);
     for (int b = 0; b < Bursts; b++) begin
-      burst();
+      if (b % 3 == 2) collide_burst();
+      else burst();
       if (b == Bursts / 2) queue_burst();
     end
     disarm();
