@@ -26,7 +26,7 @@ class gz_test_txn_matcher extends gz_test_txn;
   localparam int GapMax = 8;
   localparam int FreshMax = 3;
   localparam int Accepted = 14;  // closes after the long one that always find room
-  localparam int Uncertain = 2;  // closes that may meet 16 waiting jobs
+  localparam int Uncertain = 2;  // closes dropped only if the running job counts as waiting
   localparam int DropWindow = 56;  // samples after the long close, inside its 64 steps
   localparam int DrainLimit = 20_000;
 
@@ -118,7 +118,8 @@ class gz_test_txn_matcher extends gz_test_txn;
       bit present;
       content = contents[i];
       if (content.samples > samples_max) continue;
-      present = signature_present(content.signature) || (content.signature inside {burst_signatures});
+      present = signature_present(content.signature) ||
+          (content.signature inside {burst_signatures});
       case (kind)
         "fresh": if (!present) choices.push_back(content);
         "known": if (is_stored(content)) choices.push_back(content);
@@ -150,12 +151,13 @@ class gz_test_txn_matcher extends gz_test_txn;
   endfunction
 
   // DRAIN
-  // Every close is decided and every job done once the counters of both outcomes sum to
-  // the model's.
+  // Every close is decided and every compare done once the outcome counters sum to the
+  // model's. The margin after it covers the count write of the last store.
   function longint outcome_sum(bit [31:0] counters[10]);
     longint sum;
     sum = 0;
-    foreach (counters[i]) if (i != CntEmpty && i != CntAbandon && i != CntRunaway) sum += longint'(counters[i]);
+    foreach (counters[i])
+      if (i != CntEmpty && i != CntAbandon && i != CntRunaway) sum += longint'(counters[i]);
     return sum;
   endfunction
 
@@ -226,7 +228,8 @@ class gz_test_txn_matcher extends gz_test_txn;
       return;
     end
     foreach (contents[i])
-      if (contents[i] != first && contents[i].signature == first.signature && !is_stored(contents[i]))
+      if (contents[i] != first && contents[i].signature == first.signature &&
+          !is_stored(contents[i]))
         colliding.push_back(contents[i]);
     if (colliding.size() < 2) begin
       $display("gap %0d: signature 0x%0h has %0d colliding contents", gap, first.signature,
@@ -257,7 +260,8 @@ class gz_test_txn_matcher extends gz_test_txn;
 
     known = pick("known", 8, burst_signatures, burst_contents);
     if (known == null) return;
-    foreach (contents[i]) if (contents[i].signature == known.signature) family.push_back(contents[i]);
+    foreach (contents[i])
+      if (contents[i].signature == known.signature) family.push_back(contents[i]);
     closes = $urandom_range(BurstMax, 8);
     for (int i = 0; i < closes; i++) begin
       int gap;
@@ -402,7 +406,8 @@ class gz_test_txn_matcher extends gz_test_txn;
     gz_txn_entry entry;
     index = entry_of(1'b0, content.vecs, content.lens);
     if (!model.get_dir(index, entry)) return;
-    if (entry.tokens.size() != content.tokens || int'(entry.count) != content.sent - content.dropped)
+    if (entry.tokens.size() != content.tokens ||
+        int'(entry.count) != content.sent - content.dropped)
       error($sformatf("entry %0d: %0d tokens with count %0d, built for %0d tokens and %0d closes",
                       index, entry.tokens.size(), entry.count, content.tokens,
                       content.sent - content.dropped));

@@ -1,4 +1,4 @@
-// Top-level tests of the trace writer under enable, disable, error clear and error responses in several orders.
+// Top-level trace writer tests: enable, error clear and error responses in several orders.
 
 // ENABLE, DISABLE, CLEAR AND ERROR ORDERS
 // Four warm-up bursts answer OKAY, so the failed burst is never at offset zero and a
@@ -98,7 +98,7 @@ class gz_test_trace_order extends gz_test_trace_base;
       return;
     end
     if (axi.bursts[first_new].addr != buffer_base)
-      error($sformatf("restart at 0x%012h, expected the buffer start 0x%012h (the failed burst was at 0x%012h)",
+      error($sformatf("restart at 0x%012h, expected the buffer start 0x%012h, not 0x%012h",
                       axi.bursts[first_new].addr, buffer_base, axi.bursts[failed].addr));
     figure($sformatf("first burst after the clear at offset 0x%0h",
                      axi.bursts[first_new].addr - buffer_base));
@@ -318,6 +318,7 @@ class gz_test_trace_clr_race extends gz_test_trace_base;
     axi.release_seq(first);
     wait_error_response(error_edge);
     wait_response(first);
+    if (number == 0) figure($sformatf("first error response at edge %0d", error_edge));
     model.note_busy(model.tbl_busy, model.sweep_busy, 1'b1);
     cycles($urandom_range(8, 2));
     fork
@@ -344,8 +345,8 @@ class gz_test_trace_clr_race extends gz_test_trace_base;
     bursts_before = axi.bursts.size();
     read(RegTraceStatus, status);
     if (offset >= 1 && !status[TraceError])
-      error($sformatf("trial %0d: error response %0d edges after the TRACE_ERR_CLR write lost (first error at edge %0d)",
-                      number, offset, error_edge));
+      error($sformatf("trial %0d: error response %0d edges after the TRACE_ERR_CLR write lost",
+                      number, offset));
     if (offset <= -4 && status[TraceError])
       error($sformatf("trial %0d: error set after a clear %0d edges after the last response",
                       number, -offset));
@@ -369,7 +370,8 @@ class gz_test_trace_clr_race extends gz_test_trace_base;
         cycles(4);
       end
     end
-    if (axi.bursts.size() <= bursts_before) error($sformatf("trial %0d: no burst after the clear", number));
+    if (axi.bursts.size() <= bursts_before)
+      error($sformatf("trial %0d: no burst after the clear", number));
     else if (axi.bursts[bursts_before].addr != axi.bursts[first].addr)
       error($sformatf("trial %0d: restart at 0x%012h, expected 0x%012h", number,
                       axi.bursts[bursts_before].addr, axi.bursts[first].addr));
