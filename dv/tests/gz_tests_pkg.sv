@@ -1,5 +1,6 @@
 // Tests of the Guzheng-ELA top level, one class per +test name.
 package gz_tests_pkg;
+  import gz_regmap_pkg::*;
   import gz_model_pkg::*;
   import gz_env_pkg::*;
   import gz_axi_pkg::*;
@@ -9,7 +10,9 @@ package gz_tests_pkg;
   `include "gz_test_tables.sv"
   `include "gz_test_ctrl.sv"
   `include "gz_test_trace.sv"
+  `include "gz_test_trace_order.sv"
   `include "gz_test_txn.sv"
+  `include "gz_test_matcher.sv"
 
   class gz_test_factory;
     static function gz_test create(string name, virtual gz_bus_if vif);
@@ -67,11 +70,11 @@ package gz_tests_pkg;
           return test;
         end
         "sweep_states": begin
-          gz_test_sweep test = new(vif, "sweep_states", TableState);
+          gz_test_sweep test = new(vif, "sweep_states", gz_fields::TableState);
           return test;
         end
         "sweep_trans": begin
-          gz_test_sweep test = new(vif, "sweep_trans", TableTrans);
+          gz_test_sweep test = new(vif, "sweep_trans", gz_fields::TableTrans);
           return test;
         end
         "sweep_live": begin
@@ -152,6 +155,30 @@ package gz_tests_pkg;
         end
         "txn_ovf_idle": begin
           gz_test_txn_ovf_idle test = new(vif);
+          return test;
+        end
+        "txn_matcher": begin
+          gz_test_txn_matcher test = new(vif);
+          return test;
+        end
+        "trace_en_after_resp": begin
+          gz_test_trace_order test = new(vif, "trace_en_after_resp", "after_responses");
+          return test;
+        end
+        "trace_en_bursts_out": begin
+          gz_test_trace_order test = new(vif, "trace_en_bursts_out", "bursts_out");
+          return test;
+        end
+        "trace_clr_then_en": begin
+          gz_test_trace_order test = new(vif, "trace_clr_then_en", "clear_first");
+          return test;
+        end
+        "trace_clr_race": begin
+          gz_test_trace_clr_race test = new(vif);
+          return test;
+        end
+        "trace_err_disabled": begin
+          gz_test_trace_order test = new(vif, "trace_err_disabled", "disabled");
           return test;
         end
         default: return null;
