@@ -36,5 +36,6 @@ rtl/gz_trace.sv
 rtl/gz_sweep.sv
 rtl/gz_regs_cmd.sv
 rtl/gz_regs_tbl.sv
+rtl/gz_regs_stat.sv
 rtl/gz_regs.sv
 rtl/gz_ela.sv

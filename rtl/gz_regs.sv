@@ -1,4 +1,4 @@
-// APB4 register file: configuration, commands, status, counters and interrupt.
+// APB4 register file: decode, configuration, commands and interrupt.
 module gz_regs
   import gz_pkg::*;
 (
@@ -90,11 +90,6 @@ module gz_regs
   localparam int unsigned DepthMin = 2;
   localparam int unsigned DepthMax = 8;
   localparam int unsigned TraceSizeMin = 256;
-
-  // register array bounds
-  localparam reg_addr_t RegTblDataLast = RegTblData0 + reg_addr_t'(4 * 7);
-  localparam reg_addr_t RegEvtDataLast = RegEvtData0 + reg_addr_t'(4 * 3);
-  localparam reg_addr_t RegIdleIdLast = RegIdleId0 + reg_addr_t'(4 * (MaxIdle - 1));
 
   function automatic word_t strobe_merge(word_t old_value, word_t new_value, word_t mask);
     return (old_value & ~mask) | (new_value & mask);
@@ -200,263 +195,172 @@ module gz_regs
   assign max_depth_new = 4'(strobe_merge(comp_cfg_word, pwdata_i, strb_mask));
   assign trace_size_new = strobe_merge(trace_size_q, pwdata_i, strb_mask);
 
-  // STATUS IMAGES
+  // COMMAND AND TABLE STATE
   logic             tbl_busy;
+  word_t            tbl_status_word;
   word_t [     7:0] tbl_data;
   logic             evt_valid;
   logic  [RecW-1:0] evt_data;
   logic             sweep_done;
-  word_t            hold_q;
-
-  word_t            status_word;
-  word_t            tbl_status_word;
-  word_t            evt_status_word;
-  word_t            trace_status_word;
-  word_t            sweep_status_word;
-
-  assign status_word = {
-    9'd0,
-    trig_stat_i.level,
-    6'd0,
-    match_stat_i.txn_sat,
-    trace_stat_i.error,
-    trace_stat_i.idle,
-    trace_stat_i.sweep_busy,
-    tbl_busy,
-    match_stat_i.full,
-    trans_stat_i.full,
-    dict_stat_i.full,
-    state_i
-  };
-  assign evt_status_word = {17'd0, trig_stat_i.level, 7'd0, evt_valid};
-  assign trace_status_word = {
-    27'd0, trace_stat_i.full, trace_stat_i.resp, trace_stat_i.error, trace_stat_i.idle
-  };
-  assign sweep_status_word = {
-    29'd0, trace_stat_i.sweep_cancelled, sweep_done, trace_stat_i.sweep_busy
-  };
 
   // READ MUX AND ACCESS CHECK
-  word_t rd_word;
-  word_t hold_d;
-  logic  mapped;
-  logic  writable;
-  logic  hold_load;
-  logic  illegal;
-  logic  trace_locked;
+  word_t            rd_word;
+  word_t            cfg_word;
+  word_t            stat_word;
+  logic             stat_hit;
+  logic             mapped;
+  logic             writable;
+  logic             illegal;
+  logic             trace_locked;
 
   assign trace_locked = trace_en_q || !trace_stat_i.idle;
 
   always_comb begin
-    rd_word = '0;
-    hold_d = '0;
-    mapped = 1'b1;
+    cfg_word = '0;
+    mapped   = 1'b1;
     writable = 1'b0;
-    hold_load = 1'b0;
-    illegal = 1'b0;
+    illegal  = 1'b0;
 
-    if (addr >= RegTblData0 && addr <= RegTblDataLast) begin
-      rd_word = tbl_data[3'(addr[4:2]-RegTblData0[4:2])];
-    end else if (addr >= RegEvtData0 && addr <= RegEvtDataLast) begin
-      rd_word = evt_data[WordW*addr[3:2]+:WordW];
-    end else if (addr >= RegIdleId0 && addr <= RegIdleIdLast) begin
-      rd_word[31] = match_stat_i.idle_valid[addr[4:2]];
-      rd_word[IdW-1:0] = match_stat_i.idle_id[addr[4:2]];
-    end else begin
-      case (addr)
-        RegId: rd_word = BlockId;
-        RegVersion: rd_word = BlockVersion;
-        RegCmd: writable = 1'b1;
-        RegStatus: rd_word = status_word;
-        RegIrqStatus: begin
-          rd_word  = WordW'(irq_status_q);
-          writable = 1'b1;
-        end
-        RegIrqEnable: begin
-          rd_word  = WordW'(irq_enable_q);
-          writable = 1'b1;
-        end
-        RegError: begin
-          rd_word  = {30'd0, pop_empty_q, cmd_refused_q};
-          writable = 1'b1;
-        end
+    case (addr)
+      RegId: cfg_word = BlockId;
+      RegVersion: cfg_word = BlockVersion;
+      RegCmd: writable = 1'b1;
+      RegIrqStatus: begin
+        cfg_word = WordW'(irq_status_q);
+        writable = 1'b1;
+      end
+      RegIrqEnable: begin
+        cfg_word = WordW'(irq_enable_q);
+        writable = 1'b1;
+      end
+      RegError: begin
+        cfg_word = {30'd0, pop_empty_q, cmd_refused_q};
+        writable = 1'b1;
+      end
 
-        RegLaneSelLo: begin
-          rd_word  = lane_sel_lo_word;
-          writable = 1'b1;
-        end
-        RegLaneSelHi: begin
-          rd_word  = lane_sel_hi_word;
-          writable = 1'b1;
-        end
-        RegVecMaskLo: begin
-          rd_word  = vec_mask_q[31:0];
-          writable = 1'b1;
-        end
-        RegVecMaskHi: begin
-          rd_word  = vec_mask_q[63:32];
-          writable = 1'b1;
-        end
-        RegIdleValueLo: begin
-          rd_word  = idle_value_q[31:0];
-          writable = 1'b1;
-        end
-        RegIdleValueHi: begin
-          rd_word  = idle_value_q[63:32];
-          writable = 1'b1;
-        end
-        RegIdleCareLo: begin
-          rd_word  = idle_care_q[31:0];
-          writable = 1'b1;
-        end
-        RegIdleCareHi: begin
-          rd_word  = idle_care_q[63:32];
-          writable = 1'b1;
-        end
-        RegIdleCfg: begin
-          rd_word  = idle_cfg_word;
-          writable = 1'b1;
-          illegal  = threshold_new < 10'(ThresholdMin);
-        end
-        RegCompCfg: begin
-          rd_word  = comp_cfg_word;
-          writable = 1'b1;
-          illegal  = max_depth_new < 4'(DepthMin) || max_depth_new > 4'(DepthMax);
-        end
-        RegTrigEnable: begin
-          rd_word  = WordW'(trig_en_q);
-          writable = 1'b1;
-        end
-        RegEvtEnable: begin
-          rd_word  = WordW'(evt_en_q);
-          writable = 1'b1;
-        end
+      RegLaneSelLo: begin
+        cfg_word = lane_sel_lo_word;
+        writable = 1'b1;
+      end
+      RegLaneSelHi: begin
+        cfg_word = lane_sel_hi_word;
+        writable = 1'b1;
+      end
+      RegVecMaskLo: begin
+        cfg_word = vec_mask_q[31:0];
+        writable = 1'b1;
+      end
+      RegVecMaskHi: begin
+        cfg_word = vec_mask_q[63:32];
+        writable = 1'b1;
+      end
+      RegIdleValueLo: begin
+        cfg_word = idle_value_q[31:0];
+        writable = 1'b1;
+      end
+      RegIdleValueHi: begin
+        cfg_word = idle_value_q[63:32];
+        writable = 1'b1;
+      end
+      RegIdleCareLo: begin
+        cfg_word = idle_care_q[31:0];
+        writable = 1'b1;
+      end
+      RegIdleCareHi: begin
+        cfg_word = idle_care_q[63:32];
+        writable = 1'b1;
+      end
+      RegIdleCfg: begin
+        cfg_word = idle_cfg_word;
+        writable = 1'b1;
+        illegal  = threshold_new < 10'(ThresholdMin);
+      end
+      RegCompCfg: begin
+        cfg_word = comp_cfg_word;
+        writable = 1'b1;
+        illegal  = max_depth_new < 4'(DepthMin) || max_depth_new > 4'(DepthMax);
+      end
+      RegTrigEnable: begin
+        cfg_word = WordW'(trig_en_q);
+        writable = 1'b1;
+      end
+      RegEvtEnable: begin
+        cfg_word = WordW'(evt_en_q);
+        writable = 1'b1;
+      end
 
-        RegTblCtrl: begin
-          rd_word  = WordW'(tbl_table_q);
-          writable = 1'b1;
-        end
-        RegTblIndex: begin
-          rd_word  = WordW'(tbl_index_q);
-          writable = 1'b1;
-        end
-        RegTblStatus: rd_word = tbl_status_word;
-        RegPreFromLo: begin
-          rd_word  = pre_from_q[31:0];
-          writable = 1'b1;
-        end
-        RegPreFromHi: begin
-          rd_word  = pre_from_q[63:32];
-          writable = 1'b1;
-        end
-        RegPreToLo: begin
-          rd_word  = pre_to_q[31:0];
-          writable = 1'b1;
-        end
-        RegPreToHi: begin
-          rd_word  = pre_to_q[63:32];
-          writable = 1'b1;
-        end
-        RegPreFlags: begin
-          rd_word  = {30'd0, pre_required_q, pre_forbidden_q};
-          writable = 1'b1;
-        end
-        RegPreCountLo: begin
-          rd_word  = pre_count_q[31:0];
-          writable = 1'b1;
-        end
-        RegPreCountHi: begin
-          rd_word  = {16'd0, pre_count_q[47:32]};
-          writable = 1'b1;
-        end
-        RegEvtStatus: rd_word = evt_status_word;
+      RegTblCtrl: begin
+        cfg_word = WordW'(tbl_table_q);
+        writable = 1'b1;
+      end
+      RegTblIndex: begin
+        cfg_word = WordW'(tbl_index_q);
+        writable = 1'b1;
+      end
+      RegPreFromLo: begin
+        cfg_word = pre_from_q[31:0];
+        writable = 1'b1;
+      end
+      RegPreFromHi: begin
+        cfg_word = pre_from_q[63:32];
+        writable = 1'b1;
+      end
+      RegPreToLo: begin
+        cfg_word = pre_to_q[31:0];
+        writable = 1'b1;
+      end
+      RegPreToHi: begin
+        cfg_word = pre_to_q[63:32];
+        writable = 1'b1;
+      end
+      RegPreFlags: begin
+        cfg_word = {30'd0, pre_required_q, pre_forbidden_q};
+        writable = 1'b1;
+      end
+      RegPreCountLo: begin
+        cfg_word = pre_count_q[31:0];
+        writable = 1'b1;
+      end
+      RegPreCountHi: begin
+        cfg_word = {16'd0, pre_count_q[47:32]};
+        writable = 1'b1;
+      end
 
-        RegSamplesLo: begin
-          rd_word = probe_stat_i.samples[31:0];
-          hold_d = probe_stat_i.samples[63:32];
-          hold_load = 1'b1;
-        end
-        RegUnarmedLo: begin
-          rd_word = probe_stat_i.unarmed[31:0];
-          hold_d = probe_stat_i.unarmed[63:32];
-          hold_load = 1'b1;
-        end
-        RegTimestampLo: begin
-          rd_word = timestamp_i[31:0];
-          hold_d = timestamp_i[63:32];
-          hold_load = 1'b1;
-        end
-        RegStateOvfLo: begin
-          rd_word = dict_stat_i.ovf_count[31:0];
-          hold_d = {16'd0, dict_stat_i.ovf_count[47:32]};
-          hold_load = 1'b1;
-        end
-        RegTransOvfLo: begin
-          rd_word = trans_stat_i.ovf_count[31:0];
-          hold_d = {16'd0, trans_stat_i.ovf_count[47:32]};
-          hold_load = 1'b1;
-        end
-        RegSamplesHi, RegUnarmedHi, RegTimestampHi, RegStateOvfHi, RegTransOvfHi: begin
-          rd_word = hold_q;
-        end
-        RegStatesUsed: rd_word = WordW'(dict_stat_i.used);
-        RegTransUsed:  rd_word = WordW'(trans_stat_i.used);
-        RegTrigMerged: rd_word = trig_stat_i.merged;
-        RegEvtDrops:   rd_word = trig_stat_i.drops;
+      RegTraceCtrl: begin
+        cfg_word = WordW'(trace_en_q);
+        writable = 1'b1;
+      end
+      RegTraceBaseLo: begin
+        cfg_word = trace_base_lo_word;
+        writable = 1'b1;
+        illegal  = trace_locked;
+      end
+      RegTraceBaseHi: begin
+        cfg_word = trace_base_hi_word;
+        writable = 1'b1;
+        illegal  = trace_locked;
+      end
+      RegTraceSize: begin
+        cfg_word = trace_size_q;
+        writable = 1'b1;
+        illegal = trace_locked || trace_size_new[3:0] != 4'd0 ||
+            trace_size_new < WordW'(TraceSizeMin);
+      end
+      RegTraceRdPtr: begin
+        cfg_word = trace_rdptr_q;
+        writable = 1'b1;
+      end
+      RegTraceWmark: begin
+        cfg_word = trace_wmark_q;
+        writable = 1'b1;
+      end
+      RegSweepCtrl: begin
+        cfg_word = WordW'(sweep_table_q);
+        writable = 1'b1;
+      end
 
-        RegTxnUsed: rd_word = WordW'(match_stat_i.used);
-        RegTxnNew: rd_word = match_stat_i.txn_new;
-        RegTxnKnown: rd_word = match_stat_i.txn_known;
-        RegTxnEmpty: rd_word = match_stat_i.txn_empty;
-        RegTxnAbandon: rd_word = match_stat_i.txn_abandoned;
-        RegTxnRunaway: rd_word = match_stat_i.txn_runaway;
-        RegDropJobq: rd_word = match_stat_i.drop_jobq;
-        RegDropRing: rd_word = match_stat_i.drop_ring;
-        RegDropDir: rd_word = match_stat_i.drop_dir;
-        RegDropPool: rd_word = match_stat_i.drop_pool;
-        RegTxnLate: rd_word = match_stat_i.txn_late;
-        RegPoolFree: rd_word = WordW'(match_stat_i.pool_free);
-
-        RegTraceCtrl: begin
-          rd_word  = WordW'(trace_en_q);
-          writable = 1'b1;
-        end
-        RegTraceBaseLo: begin
-          rd_word  = trace_base_lo_word;
-          writable = 1'b1;
-          illegal  = trace_locked;
-        end
-        RegTraceBaseHi: begin
-          rd_word  = trace_base_hi_word;
-          writable = 1'b1;
-          illegal  = trace_locked;
-        end
-        RegTraceSize: begin
-          rd_word = trace_size_q;
-          writable = 1'b1;
-          illegal = trace_locked || trace_size_new[3:0] != 4'd0 ||
-              trace_size_new < WordW'(TraceSizeMin);
-        end
-        RegTraceRdPtr: begin
-          rd_word  = trace_rdptr_q;
-          writable = 1'b1;
-        end
-        RegTraceWrPtr:  rd_word = trace_stat_i.wrptr;
-        RegTraceWmark: begin
-          rd_word  = trace_wmark_q;
-          writable = 1'b1;
-        end
-        RegTraceLost:   rd_word = trace_stat_i.lost;
-        RegTraceStatus: rd_word = trace_status_word;
-        RegSweepCtrl: begin
-          rd_word  = WordW'(sweep_table_q);
-          writable = 1'b1;
-        end
-        RegSweepStatus: rd_word = sweep_status_word;
-
-        default: mapped = 1'b0;
-      endcase
-    end
+      default: mapped = stat_hit;
+    endcase
   end
 
   // APB RESPONSE
@@ -465,20 +369,13 @@ module gz_regs
   logic irq_status_write;
   logic error_write;
 
+  assign rd_word = cfg_word | stat_word;
   assign wr_err = !mapped || !writable || illegal;
   assign wr_ok = wr_access && !wr_err;
   assign pslverr_o = access && (pwrite_i ? wr_err : !mapped);
   assign prdata_o = rd_access ? rd_word : '0;
   assign irq_status_write = wr_ok && addr == RegIrqStatus;
   assign error_write = wr_ok && addr == RegError;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= '0;
-    end else if (rd_access && hold_load) begin
-      hold_q <= hold_d;
-    end
-  end
 
   // COMMANDS
   logic cmd_write;
@@ -557,6 +454,30 @@ module gz_regs
       .chunk_rd_index_o(chunk_rd_index_o),
       .chunk_rd_ack_i  (chunk_rd_ack_i),
       .chunk_rd_data_i (chunk_rd_data_i)
+  );
+
+  // STATUS AND COUNTERS
+  gz_regs_stat u_stat (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .addr_i      (addr),
+      .read_i      (rd_access),
+      .hit_o       (stat_hit),
+      .word_o      (stat_word),
+      .state_i     (state_i),
+      .timestamp_i (timestamp_i),
+      .tbl_busy_i  (tbl_busy),
+      .tbl_status_i(tbl_status_word),
+      .tbl_data_i  (tbl_data),
+      .evt_valid_i (evt_valid),
+      .evt_data_i  (evt_data),
+      .sweep_done_i(sweep_done),
+      .probe_stat_i(probe_stat_i),
+      .dict_stat_i (dict_stat_i),
+      .trans_stat_i(trans_stat_i),
+      .trig_stat_i (trig_stat_i),
+      .match_stat_i(match_stat_i),
+      .trace_stat_i(trace_stat_i)
   );
 
   // INTERRUPT
@@ -727,10 +648,9 @@ module gz_regs
   assign trace_cfg_o.rdptr = trace_rdptr_q;
   assign trace_cfg_o.wmark = trace_wmark_q;
 
-  // The protection type is ignored, and the sweep record count has no
-  // register in the map.
+  // The protection type is ignored.
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, trace_stat_i.sweep_records};
+  assign unused_inputs = ^pprot_i;
 
   // ASSERTIONS
   // APB protocol, with one wait cycle allowed only while pready was low in reset
