@@ -1056,9 +1056,10 @@ TRANS_OVF) share one holding register: a read of a ``_LO`` word latches the
 matching ``_HI`` word, and a read of any of their ``_HI`` words returns the
 holding register, so a 64-bit or 48-bit counter is read LO first and then HI.
 The holding register is zero after reset. Read-write pairs read their own
-registers. A counter or status word
-returns its value in the cycle of the access phase. The APB completer has no
-wait states: ``pready_o`` is high whenever the block is out of reset.
+registers. A counter or status word returns its value in the cycle of the
+access phase, except ``TRACE_STATUS.full``, which returns its value in the
+cycle before the access phase. The APB completer has no wait states:
+``pready_o`` is high whenever the block is out of reset.
 
 .. list-table::
    :header-rows: 1

@@ -43,6 +43,20 @@ module gz_regs_stat
   localparam reg_addr_t RegEvtDataLast = RegEvtData0 + reg_addr_t'(4 * 3);
   localparam reg_addr_t RegIdleIdLast = RegIdleId0 + reg_addr_t'(4 * (MaxIdle - 1));
 
+  // TRACE FULL
+  // The full bit is registered, so it reads one cycle late. It comes out of
+  // the trace writer's free-space arithmetic late in the cycle, which left too
+  // little time for the read mux and the output budget of prdata_o.
+  logic trace_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trace_full_q <= 1'b0;
+    end else begin
+      trace_full_q <= trace_stat_i.full;
+    end
+  end
+
   // STATUS IMAGES
   word_t status_word;
   word_t evt_status_word;
@@ -65,7 +79,7 @@ module gz_regs_stat
   };
   assign evt_status_word = {17'd0, trig_stat_i.level, 7'd0, evt_valid_i};
   assign trace_status_word = {
-    27'd0, trace_stat_i.full, trace_stat_i.resp, trace_stat_i.error, trace_stat_i.idle
+    27'd0, trace_full_q, trace_stat_i.resp, trace_stat_i.error, trace_stat_i.idle
   };
   assign sweep_status_word = {
     29'd0, trace_stat_i.sweep_cancelled, sweep_done_i, trace_stat_i.sweep_busy

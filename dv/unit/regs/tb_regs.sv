@@ -749,6 +749,31 @@ module tb_regs;
     check("sweeps", 32'(sweep_pulses), 32'h1);
     wr(12'h018, 32'h3);
 
+    // TRACE_STATUS.full reads as it was one cycle before the access phase
+    fork
+      rd_check(12'h1E0, 32'h11);
+      begin
+        @(negedge clk);
+        trace_stat.full = 1'b1;
+        @(negedge clk);
+        trace_stat.full = 1'b0;
+      end
+    join
+    fork
+      rd_check(12'h1E0, 32'h01);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        trace_stat.full = 1'b1;
+      end
+    join
+    rd_check(12'h1E0, 32'h11);
+    rd_check(12'h1D4, 32'h0);
+    rd_check(12'h1DC, 32'h0);
+    @(negedge clk);
+    trace_stat.full = 1'b0;
+    rd_check(12'h1E0, 32'h1);
+
     // reset in the middle of traffic
     rd_check(12'h1E8, 32'h2);
     @(negedge clk);
