@@ -96,14 +96,25 @@ module gz_regs
   endfunction
 
   // APB DECODE
-  reg_addr_t addr;
-  logic      access;
-  logic      wr_access;
-  logic      rd_access;
-  word_t     strb_mask;
-  word_t     wr_data;
+  logic      [AddrW-1:2] addr_q;
+  reg_addr_t             addr;
+  logic                  access;
+  logic                  wr_access;
+  logic                  rd_access;
+  word_t                 strb_mask;
+  word_t                 wr_data;
 
-  assign addr = {paddr_i[AddrW-1:2], 2'b00};
+  // APB holds the address from the setup phase to the end of the transfer, so
+  // it is registered in the setup phase and the access phase decodes from a
+  // flop. The flop has no reset, because a transfer whose setup phase fell in
+  // reset must still complete with its own address after reset.
+  always_ff @(posedge clk_i) begin
+    if (psel_i) begin
+      addr_q <= paddr_i[AddrW-1:2];
+    end
+  end
+
+  assign addr = {addr_q, 2'b00};
   assign access = psel_i && penable_i;
   assign wr_access = access && pwrite_i;
   assign rd_access = access && !pwrite_i;
@@ -660,6 +671,7 @@ module gz_regs
   `GZ_ASSERT(a_apb_access_stable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i)
                                   && (!pwrite_i || ($stable(pwdata_i) && $stable(pstrb_i))))
   `GZ_ASSERT_KNOWN_IF(a_apb_ctrl_known, {penable_i, pwrite_i, paddr_i}, psel_i)
+  `GZ_ASSERT(a_addr_held, access |-> addr_q == paddr_i[AddrW-1:2])
   `GZ_ASSERT_KNOWN_IF(a_apb_wdata_known, {pwdata_i, pstrb_i}, psel_i && pwrite_i)
   `GZ_ASSERT_KNOWN_IF(a_prdata_known, prdata_o, rd_access)
   `GZ_ASSERT_KNOWN_IF(a_irq_known, irq_o, 1'b1)

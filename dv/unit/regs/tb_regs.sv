@@ -785,6 +785,25 @@ module tb_regs;
     rd_check(12'h1E8, 32'h0);
     rd_check(12'h028, 32'hFFFF_FFFF);
 
+    // a read whose setup phase falls in reset completes after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 12'h004;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check("read started in reset", prdata, 32'h0001_0000);
+    check("pslverr of a read started in reset", 32'(pslverr), 32'h0);
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+
     wait_cycles(2);
     if (errors == 0) begin
       $display("TEST PASSED");
