@@ -86,87 +86,84 @@ module gz_regs_stat
   };
 
   // READ MUX
-  word_t main_word;
   word_t hold_d;
   word_t hold_q;
   logic  hold_load;
 
   always_comb begin
-    main_word = '0;
+    word_o = '0;
     hold_d = '0;
     hold_load = 1'b0;
     hit_o = 1'b1;
 
     if (addr_i >= RegTblData0 && addr_i <= RegTblDataLast) begin
-      main_word = tbl_data_i[3'(addr_i[4:2]-RegTblData0[4:2])];
+      word_o = tbl_data_i[3'(addr_i[4:2]-RegTblData0[4:2])];
     end else if (addr_i >= RegEvtData0 && addr_i <= RegEvtDataLast) begin
-      main_word = evt_data_i[WordW*addr_i[3:2]+:WordW];
+      word_o = evt_data_i[WordW*addr_i[3:2]+:WordW];
     end else if (addr_i >= RegIdleId0 && addr_i <= RegIdleIdLast) begin
-      main_word[31] = match_stat_i.idle_valid[addr_i[4:2]];
-      main_word[IdW-1:0] = match_stat_i.idle_id[addr_i[4:2]];
+      word_o[31] = match_stat_i.idle_valid[addr_i[4:2]];
+      word_o[IdW-1:0] = match_stat_i.idle_id[addr_i[4:2]];
     end else begin
       case (addr_i)
-        RegStatus:    main_word = status_word;
-        RegTblStatus: main_word = tbl_status_i;
-        RegEvtStatus: main_word = evt_status_word;
+        RegStatus:    word_o = status_word;
+        RegTblStatus: word_o = tbl_status_i;
+        RegEvtStatus: word_o = evt_status_word;
 
         RegSamplesLo: begin
-          main_word = probe_stat_i.samples[31:0];
+          word_o = probe_stat_i.samples[31:0];
           hold_d = probe_stat_i.samples[63:32];
           hold_load = 1'b1;
         end
         RegUnarmedLo: begin
-          main_word = probe_stat_i.unarmed[31:0];
+          word_o = probe_stat_i.unarmed[31:0];
           hold_d = probe_stat_i.unarmed[63:32];
           hold_load = 1'b1;
         end
         RegTimestampLo: begin
-          main_word = timestamp_i[31:0];
+          word_o = timestamp_i[31:0];
           hold_d = timestamp_i[63:32];
           hold_load = 1'b1;
         end
         RegStateOvfLo: begin
-          main_word = dict_stat_i.ovf_count[31:0];
+          word_o = dict_stat_i.ovf_count[31:0];
           hold_d = {16'd0, dict_stat_i.ovf_count[47:32]};
           hold_load = 1'b1;
         end
         RegTransOvfLo: begin
-          main_word = trans_stat_i.ovf_count[31:0];
+          word_o = trans_stat_i.ovf_count[31:0];
           hold_d = {16'd0, trans_stat_i.ovf_count[47:32]};
           hold_load = 1'b1;
         end
         RegSamplesHi, RegUnarmedHi, RegTimestampHi, RegStateOvfHi, RegTransOvfHi: begin
-          main_word = hold_q;
+          word_o = hold_q;
         end
-        RegStatesUsed: main_word = WordW'(dict_stat_i.used);
-        RegTransUsed:  main_word = WordW'(trans_stat_i.used);
-        RegTrigMerged: main_word = trig_stat_i.merged;
-        RegEvtDrops:   main_word = trig_stat_i.drops;
+        RegStatesUsed: word_o = WordW'(dict_stat_i.used);
+        RegTransUsed:  word_o = WordW'(trans_stat_i.used);
+        RegTrigMerged: word_o = trig_stat_i.merged;
+        RegEvtDrops:   word_o = trig_stat_i.drops;
 
-        RegTxnUsed:    main_word = WordW'(match_stat_i.used);
-        RegTxnNew:     main_word = match_stat_i.txn_new;
-        RegTxnKnown:   main_word = match_stat_i.txn_known;
-        RegTxnEmpty:   main_word = match_stat_i.txn_empty;
-        RegTxnAbandon: main_word = match_stat_i.txn_abandoned;
-        RegTxnRunaway: main_word = match_stat_i.txn_runaway;
-        RegDropJobq:   main_word = match_stat_i.drop_jobq;
-        RegDropRing:   main_word = match_stat_i.drop_ring;
-        RegDropDir:    main_word = match_stat_i.drop_dir;
-        RegDropPool:   main_word = match_stat_i.drop_pool;
-        RegTxnLate:    main_word = match_stat_i.txn_late;
-        RegPoolFree:   main_word = WordW'(match_stat_i.pool_free);
+        RegTxnUsed:    word_o = WordW'(match_stat_i.used);
+        RegTxnNew:     word_o = match_stat_i.txn_new;
+        RegTxnKnown:   word_o = match_stat_i.txn_known;
+        RegTxnEmpty:   word_o = match_stat_i.txn_empty;
+        RegTxnAbandon: word_o = match_stat_i.txn_abandoned;
+        RegTxnRunaway: word_o = match_stat_i.txn_runaway;
+        RegDropJobq:   word_o = match_stat_i.drop_jobq;
+        RegDropRing:   word_o = match_stat_i.drop_ring;
+        RegDropDir:    word_o = match_stat_i.drop_dir;
+        RegDropPool:   word_o = match_stat_i.drop_pool;
+        RegTxnLate:    word_o = match_stat_i.txn_late;
+        RegPoolFree:   word_o = WordW'(match_stat_i.pool_free);
 
-        RegTraceWrPtr:  main_word = trace_stat_i.wrptr;
-        RegTraceLost:   main_word = trace_stat_i.lost;
-        RegTraceStatus: main_word = trace_status_word;
-        RegSweepStatus: main_word = sweep_status_word;
+        RegTraceWrPtr:  word_o = trace_stat_i.wrptr;
+        RegTraceLost:   word_o = trace_stat_i.lost;
+        RegTraceStatus: word_o = trace_status_word;
+        RegSweepStatus: word_o = sweep_status_word;
 
         default: hit_o = 1'b0;
       endcase
     end
   end
-
-  assign word_o = main_word;
 
   // HOLDING REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
