@@ -749,6 +749,31 @@ module tb_regs;
     check("sweeps", 32'(sweep_pulses), 32'h1);
     wr(12'h018, 32'h3);
 
+    // TRACE_STATUS.full reads as it was one cycle before the access phase
+    fork
+      rd_check(12'h1E0, 32'h11);
+      begin
+        @(negedge clk);
+        trace_stat.full = 1'b1;
+        @(negedge clk);
+        trace_stat.full = 1'b0;
+      end
+    join
+    fork
+      rd_check(12'h1E0, 32'h01);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        trace_stat.full = 1'b1;
+      end
+    join
+    rd_check(12'h1E0, 32'h11);
+    rd_check(12'h1D4, 32'h0);
+    rd_check(12'h1DC, 32'h0);
+    @(negedge clk);
+    trace_stat.full = 1'b0;
+    rd_check(12'h1E0, 32'h1);
+
     // reset in the middle of traffic
     rd_check(12'h1E8, 32'h2);
     @(negedge clk);
@@ -759,6 +784,25 @@ module tb_regs;
     rst_n = 1'b1;
     rd_check(12'h1E8, 32'h0);
     rd_check(12'h028, 32'hFFFF_FFFF);
+
+    // a read whose setup phase falls in reset completes after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 12'h004;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check("read started in reset", prdata, 32'h0001_0000);
+    check("pslverr of a read started in reset", 32'(pslverr), 32'h0);
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
 
     wait_cycles(2);
     if (errors == 0) begin
