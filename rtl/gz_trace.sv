@@ -2,8 +2,13 @@
 module gz_trace
   import gz_pkg::*;
 #(
-    parameter int unsigned AxiAddrW = 48,
-    parameter int unsigned AxiIdW   = 4
+    parameter int unsigned AxiAddrW   = 48,
+    parameter int unsigned AxiIdW     = 4,
+    parameter int unsigned Slots      = 4,   // outstanding bursts, a power of two
+    parameter int unsigned MaxBurst   = 16,  // beats
+    parameter int unsigned BufDepth   = 16,  // beats
+    parameter int unsigned IssueBeats = 8,
+    parameter int unsigned FlushWait  = 8    // cycles
 ) (
     input logic       clk_i,
     input logic       rst_ni,
@@ -48,15 +53,26 @@ module gz_trace
 
   `include "gz_assert.svh"
 
-  localparam int unsigned BufDepth = 16;
   localparam int unsigned BufCntW = $clog2(BufDepth + 1);
-  localparam int unsigned MaxBurst = 16;
-  localparam int unsigned Slots = 4;
-  localparam int unsigned SlotW = 2;
-  localparam int unsigned LenW = 5;  // 1 to 16 beats
-  localparam int unsigned FlushWait = 8;
-  localparam int unsigned IssueBeats = 8;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned LenW = $clog2(MaxBurst + 1);
+  localparam int unsigned WaitW = $clog2(FlushWait + 1);
   localparam int unsigned BeatBytes = 16;
+
+  // PARAMETER CHECKS
+  // Refused at elaboration, so no tool builds an illegal writer.
+  if (Slots < 2 || (1 << SlotW) != Slots || Slots > (1 << AxiIdW)) begin : g_bad_slots
+    $error("Slots must be a power of two from 2 to the number of AXI IDs");
+  end
+  if (MaxBurst < 1 || MaxBurst > 16 || MaxBurst > BufDepth) begin : g_bad_max_burst
+    $error("MaxBurst must be 1 to 16 beats and at most BufDepth");
+  end
+  if (BufDepth < 2 || IssueBeats < 1 || IssueBeats >= BufDepth) begin : g_bad_issue_beats
+    $error("IssueBeats must be 1 to BufDepth - 1");
+  end
+  if (FlushWait < 1) begin : g_bad_flush_wait
+    $error("FlushWait must be at least one cycle");
+  end
 
   typedef struct packed {
     logic [31:0]     offset;
@@ -83,7 +99,7 @@ module gz_trace
   // unassigned beats and burst formation
   logic   [ BufCntW-1:0]           unassigned_q;
   logic   [ BufCntW-1:0]           unassigned_d;
-  logic   [         3:0]           wait_q;
+  logic   [   WaitW-1:0]           wait_q;
   logic   [        31:0]           next_off_q;  // byte offset of the next burst
   logic                            aw_pending_q;
   burst_t                          aw_burst_q;
@@ -302,11 +318,12 @@ module gz_trace
   );
 
   // BURST FORMATION
-  // A burst goes out once 8 beats wait or the oldest waiting beat has waited FlushWait cycles.
+  // A burst goes out once IssueBeats beats wait or the oldest waiting beat has waited FlushWait
+  // cycles.
   assign stopped = error_q || failing_q || rewind_valid_q || |(slot_valid_q & slot_err_q);
   assign issue = !aw_pending_q && !stopped && !restart_want && !off_moved_q && (outstanding_q < (SlotW + 1)'(Slots)) &&
                  (unassigned_q != '0) && (beats_limit != '0) &&
-                 ((unassigned_q >= BufCntW'(IssueBeats)) || (wait_q >= 4'(FlushWait)) ||
+                 ((unassigned_q >= BufCntW'(IssueBeats)) || (wait_q >= WaitW'(FlushWait)) ||
                   (BufCntW'(beats_limit) <= unassigned_q));
   assign issue_beats = (BufCntW'(beats_limit) < unassigned_q) ? beats_limit : LenW'(unassigned_q);
 
@@ -332,8 +349,8 @@ module gz_trace
       unassigned_q <= unassigned_d;
       if (unassigned_d == '0 || issue) begin
         wait_q <= '0;
-      end else if (wait_q != 4'hF) begin
-        wait_q <= wait_q + 4'd1;
+      end else if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
       end
 
       if (issue) begin
@@ -341,7 +358,7 @@ module gz_trace
         aw_burst_q <= '{offset: next_off_q, beats: issue_beats};
         aw_slot_q <= tail_q;
         next_off_q <= (end_in_reach_q && issue_beats == beats_limit) ? '0 :
-                      next_off_q + {23'd0, issue_beats, 4'h0};
+                      next_off_q + (32'(issue_beats) << 4);
       end else if (awvalid_o && awready_i) begin
         aw_pending_q <= 1'b0;
       end
