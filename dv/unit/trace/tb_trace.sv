@@ -1,4 +1,4 @@
-// Unit testbench for the trace writer's record intake.
+// Unit testbench for the trace writer's record intake and restart.
 module tb_trace;
   import gz_pkg::*;
 
@@ -21,6 +21,7 @@ module tb_trace;
   logic swp_valid;
   logic swp_ready;
   logic [RecW-1:0] swp_data;
+  logic err_clr;
   logic [AxiIdW-1:0] awid;
   logic [AxiAddrW-1:0] awaddr;
   logic [7:0] awlen;
@@ -50,7 +51,7 @@ module tb_trace;
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg),
-      .err_clr_i       (1'b0),
+      .err_clr_i       (err_clr),
       .evt_pop_o       (evt_pop),
       .evt_empty_i     (evt_empty),
       .evt_data_valid_i(evt_data_valid),
@@ -198,10 +199,27 @@ module tb_trace;
 
   // AXI SUBORDINATE
   // Every beat must carry the next record in the order the writer took them.
+  // Responses come in order. The burst numbered fail_burst is answered SLVERR,
+  // hold_b keeps the next response back, and hold_after_fail sets it with the
+  // failed response.
   int beats_left[$];
   logic [AxiIdW-1:0] burst_ids[$];
   logic [AxiIdW-1:0] done_ids[$];
   int beats_written;
+  int fail_burst;
+  bit hold_b;
+  bit hold_after_fail;
+  int answered;
+
+  // MEMORY IMAGE
+  // The beats of a burst land in the image only once it is answered OKAY.
+  logic [RecW-1:0] image[int];
+  logic [RecW-1:0] beats_sent[$];
+  int aw_offsets[$];
+  int aw_lengths[$];
+  int done_offsets[$];
+  int done_lengths[$];
+  int okay_beats;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,10 +229,13 @@ module tb_trace;
       bid <= '0;
       bresp <= 2'b00;
       beats_written <= 0;
+      answered <= 0;
     end else begin
       if (awvalid && awready) begin
         beats_left.push_back(int'(awlen) + 1);
         burst_ids.push_back(awid);
+        aw_offsets.push_back(int'(awaddr - Base));
+        aw_lengths.push_back(int'(awlen) + 1);
       end
       if (wvalid && wready) begin
         if (taken.size() == 0) begin
@@ -224,31 +245,48 @@ module tb_trace;
           void'(taken.pop_front());
         end
         beats_written <= beats_written + 1;
+        beats_sent.push_back(wdata);
         if (beats_left.size() != 0) begin
           beats_left[0] = beats_left[0] - 1;
           if ((beats_left[0] == 0) != wlast) fail("wlast does not end the burst");
           if (beats_left[0] == 0) begin
             void'(beats_left.pop_front());
             done_ids.push_back(burst_ids.pop_front());
+            done_offsets.push_back(aw_offsets.pop_front());
+            done_lengths.push_back(aw_lengths.pop_front());
           end
         end
       end
-      if (bvalid && bready) bvalid <= 1'b0;
-      if ((!bvalid || bready) && done_ids.size() != 0 && chance(60)) begin
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+        for (int beat = 0; beat < done_lengths[0]; beat++) begin
+          if (bresp == 2'b00) begin
+            image[done_offsets[0]+16*beat] = beats_sent[0];
+            okay_beats++;
+          end
+          void'(beats_sent.pop_front());
+        end
+        void'(done_offsets.pop_front());
+        void'(done_lengths.pop_front());
+      end
+      if ((!bvalid || bready) && done_ids.size() != 0 && !hold_b && chance(60)) begin
         bvalid <= 1'b1;
         bid <= done_ids.pop_front();
-        bresp <= 2'b00;
+        bresp <= (answered == fail_burst) ? 2'b10 : 2'b00;
+        if (answered == fail_burst && hold_after_fail) hold_b = 1'b1;
+        answered <= answered + 1;
       end
       awready <= chance(70);
       wready  <= chance(80);
     end
   end
 
-  // Software reads every record as soon as it is written.
+  // Software reads every record as soon as it is written, and sets the read
+  // pointer to zero while the writer is disabled.
   logic enable;
   logic [31:0] rdptr_q;
 
-  always @(posedge clk_i) rdptr_q <= wrptr;
+  always @(posedge clk_i) rdptr_q <= enable ? wrptr : '0;
 
   assign cfg = '{enable: enable, base: Base, size: Size, rdptr: rdptr_q, wmark: 32'd0};
 
@@ -272,11 +310,96 @@ module tb_trace;
     repeat (20) @(posedge clk_i);
   endtask
 
+  // An enable while the error is set starts the buffer over. Every burst
+  // already in flight still answers, no burst is issued before the clear, and
+  // the records after the restart fill the image from offset zero in order.
+  task automatic test_restart_error(bit in_flight);
+    longint start_cycle;
+    int okay_at_error;
+    int okay_before;
+    int new_beats;
+    start_cycle = cycle;
+    events_left = 60;
+    if (in_flight) begin
+      // three bursts wait for their responses; the second is answered SLVERR
+      hold_b = 1'b1;
+      while (done_ids.size() < 3 && cycle < start_cycle + 20000) @(posedge clk_i);
+      fail_burst = answered + 1;
+      hold_after_fail = 1'b1;
+      hold_b = 1'b0;
+    end else begin
+      fail_burst = 2;
+    end
+    while (!error && cycle < start_cycle + 20000) @(posedge clk_i);
+    if (!error) fail("no error response taken");
+    okay_at_error = okay_beats;
+    enable <= 1'b0;
+    repeat (3) @(posedge clk_i);
+    if (in_flight) begin
+      if (done_ids.size() == 0) fail("no burst in flight at the enable");
+    end else begin
+      while ((done_ids.size() != 0 || bvalid || beats_left.size() != 0)
+             && cycle < start_cycle + 40000) begin
+        @(posedge clk_i);
+      end
+    end
+    if (!error) fail("error cleared without TRACE_ERR_CLR");
+    enable <= 1'b1;
+    @(posedge clk_i);
+    events_left = 30;
+    repeat (30) @(posedge clk_i);
+    if (in_flight && done_ids.size() == 0) fail("no burst in flight after the enable");
+    hold_after_fail = 1'b0;
+    hold_b = 1'b0;
+    while ((done_offsets.size() != 0 || beats_left.size() != 0)
+           && cycle < start_cycle + 60000) begin
+      @(posedge clk_i);
+    end
+    repeat (5) @(posedge clk_i);
+    if (wrptr != 0) fail($sformatf("write pointer %0h after the restart, expected 0", wrptr));
+    if (awvalid || aw_offsets.size() != 0) fail("burst issued while the error is set");
+    okay_before = okay_beats;
+    err_clr <= 1'b1;
+    @(posedge clk_i);
+    err_clr <= 1'b0;
+    while ((events_left != 0 || !idle) && cycle < start_cycle + 80000) @(posedge clk_i);
+    repeat (20) @(posedge clk_i);
+    if (!idle) fail("writer not idle after the clear");
+    if (error) fail("error set after the clear");
+
+    // image from offset zero
+    new_beats = int'(wrptr) / 16;
+    if (new_beats == 0) fail("no record written after the restart");
+    for (int beat = 0; beat < new_beats; beat++) begin
+      if (!image.exists(16 * beat)) begin
+        fail($sformatf("offset %0h never written", 16 * beat));
+      end else if (image[16*beat][31:0] !== 32'(events_sent - new_beats + beat)) begin
+        fail($sformatf("offset %0h holds event %0d, expected %0d", 16 * beat,
+                       image[16*beat][31:0], events_sent - new_beats + beat));
+      end
+    end
+    if (okay_beats - okay_before != new_beats) begin
+      fail($sformatf("%0d beats answered OKAY after the restart, pointer covers %0d",
+                     okay_beats - okay_before, new_beats));
+    end
+    if (int'(lost) + okay_at_error + new_beats != events_sent) begin
+      fail($sformatf("%0d lost, %0d written before the error and %0d after the restart of %0d",
+                     lost, okay_at_error, new_beats, events_sent));
+    end
+    $display("%s: %0d records lost, %0d written before the error and %0d after the restart",
+             test_name, lost, okay_at_error, new_beats);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "alternate";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    fail_burst = -1;
+    hold_b = 1'b0;
+    hold_after_fail = 1'b0;
+    okay_beats = 0;
+    err_clr = 1'b0;
     events_left = 0;
     sweeps_left = 0;
     enable = 1'b0;
@@ -290,6 +413,8 @@ module tb_trace;
 
     case (test_name)
       "alternate": test_alternate();
+      "restart_error": test_restart_error(1'b0);
+      "restart_in_flight": test_restart_error(1'b1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
