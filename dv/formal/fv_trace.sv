@@ -1,7 +1,13 @@
 // Harness for gz_trace against an unconstrained AXI subordinate and legal software.
 module fv_trace
   import gz_pkg::*;
-(
+#(
+    parameter int unsigned Slots      = 4,
+    parameter int unsigned MaxBurst   = 16,
+    parameter int unsigned BufDepth   = 16,
+    parameter int unsigned IssueBeats = 8,
+    parameter int unsigned FlushWait  = 8
+) (
     input logic        clk_i,
     input logic        rst_ni,
     input logic [63:0] free_i
@@ -10,10 +16,10 @@ module fv_trace
   `include "gz_assert.svh"
 
   localparam int unsigned AxiAddrW = 16;
-  localparam int unsigned AxiIdW = 2;
-  localparam int unsigned Ids = 4;
-  localparam int unsigned QueueDepth = 8;
-  localparam int unsigned QueuePtrW = 3;
+  localparam int unsigned AxiIdW = $clog2(Slots);
+  localparam int unsigned Ids = Slots;
+  localparam int unsigned QueueDepth = 2 * Slots;
+  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
   localparam int unsigned BeatBytes = 16;
 
   // DUT PORTS
@@ -44,6 +50,7 @@ module fv_trace
   // SOFTWARE
   // Base, size and watermark are taken in reset and then held; the read pointer
   // is zero while the writer is disabled and advances only over unread records.
+  // The writer is enabled only while idle, with or without the error set.
   logic       [AxiAddrW-1:0] base_q;
   logic       [        31:0] size_q;
   logic       [        31:0] wmark_q;
@@ -52,15 +59,6 @@ module fv_trace
   logic                      enable_toggle;
 
   assign enable_toggle = &free_i[13:10];
-
-  // Enabling the writer while an error is pending loses the restart, a known issue,
-  // so the main run enables only without an error.
-  logic enable_ok;
-`ifdef FV_RESTART_ERROR
-  assign enable_ok = 1'b1;
-`else
-  assign enable_ok = !error;
-`endif
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -75,7 +73,7 @@ module fv_trace
       enable_q <= 1'b0;
       rdptr_q  <= '0;
     end else begin
-      if (enable_toggle && (enable_q || idle && enable_ok)) begin
+      if (enable_toggle && (enable_q || idle)) begin
         enable_q <= !enable_q;
       end
       if (!enable_q) begin
@@ -95,13 +93,9 @@ module fv_trace
     cfg.wmark  = wmark_q;
   end
 
-  // TRACE_ERR_CLR is refused unless the error is set. A clear in the cycle of a
-  // new error response loses that error, a known issue, so the main run leaves it out.
-`ifdef FV_CLEAR_RACE
+  // TRACE_ERR_CLR is refused unless the error is set. It may come in the cycle of a
+  // new error response, which then wins.
   assign err_clr = free_i[9] && error;
-`else
-  assign err_clr = free_i[9] && error && !(bvalid && bready && bresp[1]);
-`endif
 
   // RECORD SOURCES
   // Event data follow a pop by one cycle; a sweep record waits for its ready.
@@ -122,8 +116,13 @@ module fv_trace
   end
 
   gz_trace #(
-      .AxiAddrW(AxiAddrW),
-      .AxiIdW  (AxiIdW)
+      .AxiAddrW  (AxiAddrW),
+      .AxiIdW    (AxiIdW),
+      .Slots     (Slots),
+      .MaxBurst  (MaxBurst),
+      .BufDepth  (BufDepth),
+      .IssueBeats(IssueBeats),
+      .FlushWait (FlushWait)
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -179,7 +178,7 @@ module fv_trace
 
   assign awready = free_i[0];
   assign wready  = free_i[1];
-  assign b_pick  = free_i[4:3];
+  assign b_pick  = free_i[3+:AxiIdW];
 
   // Errors are one response in eight, so long error-free runs occur in simulation.
   always_comb begin
@@ -362,6 +361,192 @@ module fv_trace
     end
   end
 
+
+  // INDUCTION INVARIANTS
+  // The writer's slots and the shadow above agree up to the cycle that the
+  // shadow lags: a burst shows in the shadow one cycle after its AW rises, and
+  // an okay burst leaves it one cycle after the writer retires it.
+  localparam int unsigned SlotW = AxiIdW;
+
+  typedef logic [31:0] offset_t;
+
+  function automatic offset_t burst_end(offset_t offset, logic [4:0] beats, offset_t size);
+    offset_t sum;
+    sum = offset + 32'(beats) * BeatBytes;
+    return (sum == size) ? '0 : sum;
+  endfunction
+
+  logic [ SlotW-1:0] lag;  // slots the shadow head is behind the writer's
+  logic [   SlotW:0] outstanding;
+  logic [   SlotW:0] written;  // oldest slots whose data is sent
+  logic              stopped;  // by a failed burst, not by the error flag
+  logic              inv_env;
+  logic              inv_slots;
+  logic              inv_shadow;
+  logic              inv_chain;
+  logic              inv_data;
+  logic              inv_beats;
+  logic              inv_errors;
+
+  assign lag = u_dut.head_q - head_q;
+  assign outstanding = u_dut.outstanding_q;
+  assign written = outstanding - (SlotW + 1)'(u_dut.aw_pending_q) - (SlotW + 1)'(wq_count_q);
+  assign stopped = u_dut.failing_q || u_dut.rewind_valid_q ||
+                   (u_dut.slot_valid_q & u_dut.slot_err_q) != '0;
+
+  // software and the subordinate
+  assign inv_env = size_q[3:0] == '0 && size_q >= 32'd256 && size_q <= 32'd8432 &&
+                   base_q[3:0] == '0 && rdptr_q[3:0] == '0 && rdptr_q < size_q &&
+                   (enable_prev_q || rdptr_q == '0) && u_dut.enable_q == enable_prev_q &&
+                   !u_dut.restart_pend_q && !b_hold_q;
+
+  // slot ring, AW stage and every slot's burst
+  always_comb begin
+    logic [SlotW-1:0] position;
+    logic [SlotW-1:0] slot;
+    offset_t          offset;
+    logic [11:0]      page_offset;
+    logic [4:0]       beats;
+    logic [3:0]       open;
+
+    inv_slots = u_dut.outstanding_q <= (SlotW + 1)'(Slots) &&
+                u_dut.tail_q == u_dut.head_q + SlotW'(outstanding) &&
+                wq_count_q <= outstanding - (SlotW + 1)'(u_dut.aw_pending_q) &&
+                next_id_q == u_dut.tail_q - SlotW'(new_burst);
+    if (u_dut.aw_pending_q) begin
+      inv_slots &= outstanding != '0 && u_dut.aw_slot_q == u_dut.tail_q - 1'b1 &&
+                   u_dut.aw_burst_q == u_dut.slot_burst_q[u_dut.aw_slot_q] &&
+                   !u_dut.slot_done_q[u_dut.aw_slot_q];
+    end
+    open = '0;
+    for (int i = 0; i < Slots; i++) begin
+      position = SlotW'(i) - u_dut.head_q;
+      offset = u_dut.slot_burst_q[i].offset;
+      beats = 5'(u_dut.slot_burst_q[i].beats);
+      page_offset = offset[11:0] + base_q[11:0];
+      inv_slots &= u_dut.slot_valid_q[i] == ((SlotW + 1)'(position) < outstanding);
+      if (u_dut.slot_valid_q[i]) begin
+        inv_slots &= beats != '0 && beats <= 5'(MaxBurst) && offset[3:0] == '0 &&
+                     offset + 32'(beats) * BeatBytes <= size_q &&
+                     32'(beats) * BeatBytes < size_q &&
+                     {1'b0, page_offset} + 13'(beats) * 13'd16 <= 13'd4096 &&
+                     (!u_dut.slot_err_q[i] || u_dut.slot_done_q[i]);
+        if ((SlotW + 1)'(position) < written) begin
+          inv_slots &= b_owed_q[i] == 3'(!u_dut.slot_done_q[i]);
+        end else begin
+          inv_slots &= b_owed_q[i] == '0 && !u_dut.slot_done_q[i];
+        end
+        open += 4'(!u_dut.slot_done_q[i]);
+      end else begin
+        inv_slots &= b_owed_q[i] == '0;
+      end
+    end
+    inv_slots &= aw_outstanding_q == open - 4'(u_dut.aw_pending_q);
+
+    // bursts waiting for their data, oldest first
+    for (int j = 0; j < QueueDepth; j++) begin
+      if (j < int'(wq_count_q)) begin
+        slot = u_dut.head_q + SlotW'(written) + SlotW'(j);
+        inv_slots &= wq_id_q[wq_rd_q+QueuePtrW'(j)] == slot &&
+                     wq_beats_q[wq_rd_q+QueuePtrW'(j)] == 5'(u_dut.slot_burst_q[slot].beats);
+      end
+    end
+  end
+
+  // shadow against the slots
+  always_comb begin
+    inv_shadow = (lag == '0 || lag == SlotW'(1)) && (lag == '0 || (sh_valid_q[head_q] &&
+                 sh_answered_q[head_q] && advance == head_ok)) && (lag != '0 || !advance) &&
+                 (!(poison_q || (lag != '0 && !sh_okay_q[head_q])) || u_dut.failing_q) &&
+                 (!u_dut.failing_q || poison_q || (lag != '0 && !sh_okay_q[head_q]) ||
+                  outstanding == '0) &&
+                 (stall_q == '0 || (stall_q == 3'd1 && advance));
+    for (int i = 0; i < Slots; i++) begin
+      inv_shadow &= sh_valid_q[i] == ((u_dut.slot_valid_q[i] && !(new_burst && awid == AxiIdW'(i)))
+                    || (lag != '0 && head_q == AxiIdW'(i)));
+      if (sh_valid_q[i]) begin
+        inv_shadow &= sh_offset_q[i] == u_dut.slot_burst_q[i].offset &&
+                      sh_beats_q[i] == 5'(u_dut.slot_burst_q[i].beats) &&
+                      sh_answered_q[i] == u_dut.slot_done_q[i] &&
+                      (!sh_answered_q[i] || sh_okay_q[i] == !u_dut.slot_err_q[i]);
+      end
+    end
+    if (restarted_q) begin
+      inv_shadow &= u_dut.aw_pending_q ? (new_burst && u_dut.aw_burst_q.offset == '0) :
+                    (u_dut.next_off_q == '0 && outstanding == '0 && sh_valid_q == '0 &&
+                     !u_dut.rewind_valid_q);
+    end
+  end
+
+  // outstanding bursts in a row from the write pointer
+  always_comb begin
+    logic [SlotW-1:0] slot;
+    logic [SlotW-1:0] last;
+
+    inv_chain = u_dut.wrptr_q[3:0] == '0 && u_dut.wrptr_q < size_q &&
+                u_dut.next_off_q[3:0] == '0 && u_dut.next_off_q < size_q &&
+                (!u_dut.failing_q || u_dut.rewind_valid_q) &&
+                (!u_dut.rewind_valid_q || u_dut.failing_q || outstanding == '0) &&
+                (!u_dut.rewind_valid_q || u_dut.rewind_off_q == u_dut.wrptr_q);
+    last = u_dut.tail_q - 1'b1;
+    if (outstanding == '0) begin
+      inv_chain &= u_dut.rewind_valid_q || u_dut.next_off_q == u_dut.wrptr_q;
+    end else begin
+      inv_chain &= u_dut.next_off_q == burst_end(u_dut.slot_burst_q[last].offset,
+                                                 5'(u_dut.slot_burst_q[last].beats), size_q);
+      if (!u_dut.failing_q) begin
+        inv_chain &= u_dut.slot_burst_q[u_dut.head_q].offset == u_dut.wrptr_q;
+      end
+    end
+    for (int j = 0; j + 1 < Slots; j++) begin
+      slot = u_dut.head_q + SlotW'(j);
+      if ((SlotW + 1)'(j + 1) < outstanding) begin
+        inv_chain &= u_dut.slot_burst_q[slot+1'b1].offset ==
+                     burst_end(u_dut.slot_burst_q[slot].offset,
+                               5'(u_dut.slot_burst_q[slot].beats), size_q);
+      end
+    end
+  end
+
+  // write data channel
+  always_comb begin
+    inv_data = wq_count_q == (QueuePtrW + 1)'(u_dut.w_bursts_q) +
+               (QueuePtrW + 1)'(u_dut.w_left_q != '0) &&
+               wq_wr_q - wq_rd_q == QueuePtrW'(wq_count_q) &&
+               u_dut.w_wr_q - u_dut.w_rd_q == SlotW'(u_dut.w_bursts_q) &&
+               (u_dut.w_left_q != '0 ? (w_sent_q + 5'(u_dut.w_left_q) == wq_beats_q[wq_rd_q]) :
+                                       (w_sent_q == '0));
+    for (int j = 0; j < Slots; j++) begin
+      if (j < int'(u_dut.w_bursts_q)) begin
+        inv_data &= 5'(u_dut.w_len_q[u_dut.w_rd_q+SlotW'(j)]) ==
+                    wq_beats_q[wq_rd_q+QueuePtrW'(u_dut.w_left_q != '0)+QueuePtrW'(j)];
+      end
+    end
+  end
+
+  // beats in the buffer
+  always_comb begin
+    int unsigned beats;
+
+    beats = int'(u_dut.unassigned_q) + int'(u_dut.w_left_q);
+    if (u_dut.aw_pending_q) begin
+      beats += int'(u_dut.aw_burst_q.beats);
+    end
+    for (int j = 0; j < Slots; j++) begin
+      if (j < int'(u_dut.w_bursts_q)) begin
+        beats += int'(u_dut.w_len_q[u_dut.w_rd_q+SlotW'(j)]);
+      end
+    end
+    inv_beats = u_dut.pop_pending_q == evt_data_valid_q &&
+                int'(u_dut.buf_count) + int'(u_dut.pop_pending_q) < BufDepth &&
+                int'(u_dut.buf_count) == beats;
+  end
+
+  // error flag and stop
+  assign inv_errors = u_dut.error_q == (blocked_q && !cleared_q) &&
+                      (!blocked_q || stopped ||
+                       ((sh_valid_q & ~sh_answered_q) == '0 && wq_count_q == '0));
+
   // PROOF FORM
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -383,6 +568,8 @@ module fv_trace
       r_error : cover (blocked_q);
       r_resume : cover (new_burst && !blocked_q && cleared_q);
       r_advance : cover (advance);
+      r_restart_error : cover (enable_q && !enable_prev_q && error);
+      r_clear_race : cover (err_clr && b_fire && bresp[1]);
     end
   end
 `endif
@@ -393,7 +580,7 @@ module fv_trace
       p_aw_max_four : assert (!awvalid || aw_outstanding_q < 4'(Ids));
       p_aw_4k : assert (!awvalid || aw_page_end <= 13'd4096);
       p_aw_buffer_end : assert (!awvalid || aw_end <= size_q);
-      p_aw_len : assert (!awvalid || awlen < 8'd16);
+      p_aw_len : assert (!awvalid || awlen < 8'(MaxBurst));
       p_aw_id_in_turn : assert (!new_burst || awid == next_id_q);
       p_aw_id_free : assert (!new_burst || !sh_valid_q[awid]);
 
@@ -417,6 +604,21 @@ module fv_trace
     end
   end
 
+  // The bounded runs leave the invariants out, because they slow every step.
+`ifdef FV_PROVE
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      p_inv_env : assert (inv_env);
+      p_inv_slots : assert (inv_slots);
+      p_inv_shadow : assert (inv_shadow);
+      p_inv_chain : assert (inv_chain);
+      p_inv_data : assert (inv_data);
+      p_inv_beats : assert (inv_beats);
+      p_inv_errors : assert (inv_errors);
+    end
+  end
+`endif
+
   // SIMULATION FORM
   `GZ_ASSERT(a_aw_max_four, awvalid |-> aw_outstanding_q < 4'(Ids))
   `GZ_ASSERT(a_aw_4k, awvalid |-> 13'(awaddr[11:0]) + 13'({awlen, 4'h0}) + 13'd16 <= 13'd4096)
@@ -432,8 +634,16 @@ module fv_trace
   `GZ_ASSERT(a_restart_offset, $rose(awvalid) && restarted_q |-> aw_offset == '0)
   `GZ_ASSERT(a_stop_after_error, $rose(awvalid) |-> !$past(blocked_q) || unblock_prev_q)
   `GZ_ASSERT(a_error_flag, blocked_q && !cleared_q |-> error)
+  `GZ_ASSERT(a_inv_env, inv_env)
+  `GZ_ASSERT(a_inv_slots, inv_slots)
+  `GZ_ASSERT(a_inv_shadow, inv_shadow)
+  `GZ_ASSERT(a_inv_chain, inv_chain)
+  `GZ_ASSERT(a_inv_data, inv_data)
+  `GZ_ASSERT(a_inv_beats, inv_beats)
+  `GZ_ASSERT(a_inv_errors, inv_errors)
   `GZ_COVER(c_four_out, aw_outstanding_q == 4'(Ids))
   `GZ_COVER(c_error_then_resume, $fell(blocked_q))
   `GZ_COVER(c_wrap, advance && wrptr == '0)
+  `GZ_COVER(c_restart_error, $rose(enable_q) && error)
 
 endmodule

@@ -1,18 +1,18 @@
 [tasks]
 bmc
 reach
-clear_race
-restart_error
+prove
+prove_small
 
 [options]
 bmc: mode bmc
-clear_race: mode bmc
-restart_error: mode bmc
+bmc: depth 25
 reach: mode cover
 reach: depth 40
-bmc: depth 25
-clear_race: depth 20
-restart_error: depth 25
+prove: mode prove
+prove: depth 3
+prove_small: mode prove
+prove_small: depth 3
 
 [engines]
 smtbmc bitwuzla
@@ -20,8 +20,8 @@ smtbmc bitwuzla
 [script]
 bmc: read_slang -DFORMAL -Irtl --top fv_trace rtl/gz_pkg.sv rtl/common/gz_fifo.sv rtl/gz_trace.sv dv/formal/fv_trace.sv
 reach: read_slang -DFORMAL -Irtl --top fv_trace rtl/gz_pkg.sv rtl/common/gz_fifo.sv rtl/gz_trace.sv dv/formal/fv_trace.sv
-clear_race: read_slang -DFORMAL -DFV_CLEAR_RACE -Irtl --top fv_trace rtl/gz_pkg.sv rtl/common/gz_fifo.sv rtl/gz_trace.sv dv/formal/fv_trace.sv
-restart_error: read_slang -DFORMAL -DFV_RESTART_ERROR -Irtl --top fv_trace rtl/gz_pkg.sv rtl/common/gz_fifo.sv rtl/gz_trace.sv dv/formal/fv_trace.sv
+prove: read_slang -DFORMAL -DFV_PROVE -Irtl --top fv_trace rtl/gz_pkg.sv rtl/common/gz_fifo.sv rtl/gz_trace.sv dv/formal/fv_trace.sv
+prove_small: read_slang -DFORMAL -DFV_PROVE -Irtl --top fv_trace -G Slots=2 -G MaxBurst=2 -G BufDepth=4 -G IssueBeats=2 -G FlushWait=2 rtl/gz_pkg.sv rtl/common/gz_fifo.sv rtl/gz_trace.sv dv/formal/fv_trace.sv
 prep -top fv_trace
 
 [files]
