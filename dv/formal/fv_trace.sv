@@ -50,7 +50,7 @@ module fv_trace
   // SOFTWARE
   // Base, size and watermark are taken in reset and then held; the read pointer
   // is zero while the writer is disabled and advances only over unread records.
-  // The writer is enabled only while idle, with or without the error set.
+  // The writer may be enabled at any time, with or without the error set.
   logic       [AxiAddrW-1:0] base_q;
   logic       [        31:0] size_q;
   logic       [        31:0] wmark_q;
@@ -73,7 +73,7 @@ module fv_trace
       enable_q <= 1'b0;
       rdptr_q  <= '0;
     end else begin
-      if (enable_toggle && (enable_q || idle)) begin
+      if (enable_toggle) begin
         enable_q <= !enable_q;
       end
       if (!enable_q) begin
@@ -249,7 +249,7 @@ module fv_trace
   logic [AxiIdW-1:0]       head_q;
   logic                    poison_q;  // a failed burst retired in this run
   logic [      31:0]       wrptr_prev_q;
-  logic                    restart_prev_q;
+  logic                    restart_prev_q;  // enabled while idle in the last cycle
   logic                    enable_prev_q;
   logic [       2:0]       stall_q;  // cycles an okay head has waited
   logic                    head_ok;
@@ -266,13 +266,16 @@ module fv_trace
   logic                    unblock_prev_q;  // cleared, and every old burst answered
   logic [   Ids-1:0]       sh_valid_d;
   logic                    restarted_q;  // enabled, no burst issued since
+  logic                    restarted_busy_q;  // and a burst was in flight at the enable
 
   assign new_burst = awvalid && !awvalid_prev_q;
   assign head_ok = sh_valid_q[head_q] && sh_answered_q[head_q] && sh_okay_q[head_q] && !poison_q;
   assign head_fail = sh_valid_q[head_q] && sh_answered_q[head_q] && (!sh_okay_q[head_q] || poison_q);
   assign head_end = (sh_offset_q[head_q] + 32'(sh_beats_q[head_q]) * BeatBytes == size_q) ? '0 :
                     sh_offset_q[head_q] + 32'(sh_beats_q[head_q]) * BeatBytes;
-  assign advance = (wrptr != wrptr_prev_q) && !restart_prev_q;
+  // The restart empties the shadow before the write pointer drops to zero, so a
+  // drop with bursts in the shadow is an advance.
+  assign advance = (wrptr != wrptr_prev_q) && !(restarted_q && sh_valid_q == '0 && wrptr == '0);
   assign aw_offset = 32'(AxiAddrW'(awaddr - base_q));
   assign aw_page_end = {1'b0, awaddr[11:0]} + {1'b0, awlen, 4'h0} + 13'd16;
   assign aw_end = aw_offset + {20'd0, awlen, 4'h0} + 32'd16;
@@ -308,18 +311,21 @@ module fv_trace
       blocked_prev_q   <= 1'b0;
       unblock_prev_q   <= 1'b0;
       restarted_q      <= 1'b0;
+      restarted_busy_q <= 1'b0;
     end else begin
       awvalid_prev_q <= awvalid;
       wrptr_prev_q   <= wrptr;
       enable_prev_q  <= enable_q;
-      restart_prev_q <= enable_q && !enable_prev_q;
+      restart_prev_q <= enable_q && !enable_prev_q && idle;
       blocked_prev_q <= blocked_q;
       unblock_prev_q <= blocked_q && cleared_q && (sh_valid_q & ~sh_answered_q) == '0 &&
                         wq_count_q == '0;
       if (enable_q && !enable_prev_q) begin
         restarted_q <= 1'b1;
+        restarted_busy_q <= awvalid || aw_outstanding_q != '0;
       end else if (new_burst) begin
         restarted_q <= 1'b0;
+        restarted_busy_q <= 1'b0;
       end
       sh_valid_q <= sh_valid_d;
 
@@ -398,7 +404,7 @@ module fv_trace
   assign inv_env = size_q[3:0] == '0 && size_q >= 32'd256 && size_q <= 32'd8432 &&
                    base_q[3:0] == '0 && rdptr_q[3:0] == '0 && rdptr_q < size_q &&
                    (enable_prev_q || rdptr_q == '0) && u_dut.enable_q == enable_prev_q &&
-                   !u_dut.restart_pend_q && !b_hold_q;
+                   (!u_dut.restart_pend_q || restarted_q) && !b_hold_q;
 
   // slot ring, AW stage and every slot's burst
   always_comb begin
@@ -471,7 +477,7 @@ module fv_trace
                       (!sh_answered_q[i] || sh_okay_q[i] == !u_dut.slot_err_q[i]);
       end
     end
-    if (restarted_q) begin
+    if (restarted_q && !u_dut.restart_pend_q) begin
       inv_shadow &= u_dut.aw_pending_q ? (new_burst && u_dut.aw_burst_q.offset == '0) :
                     (u_dut.next_off_q == '0 && outstanding == '0 && sh_valid_q == '0 &&
                      !u_dut.rewind_valid_q);
@@ -569,6 +575,8 @@ module fv_trace
       r_resume : cover (new_burst && !blocked_q && cleared_q);
       r_advance : cover (advance);
       r_restart_error : cover (enable_q && !enable_prev_q && error);
+      r_restart_busy : cover (enable_q && !enable_prev_q && error && aw_outstanding_q != '0);
+      r_new_lap_busy : cover (new_burst && restarted_busy_q);
       r_clear_race : cover (err_clr && b_fire && bresp[1]);
     end
   end
@@ -597,6 +605,8 @@ module fv_trace
       p_wrptr_restart : assert (!restart_prev_q || wrptr == '0);
       p_wrptr_moves : assert (stall_q < 3'd4);
       p_restart_offset : assert (!(new_burst && restarted_q) || aw_offset == '0);
+      p_restart_quiet : assert (!(new_burst && restarted_q) ||
+                                (wrptr == '0 && sh_valid_q == '0 && aw_outstanding_q == '0));
 
       // stop after an error
       p_stop_after_error : assert (!new_burst || !blocked_prev_q || unblock_prev_q);
@@ -627,11 +637,13 @@ module fv_trace
   `GZ_ASSERT(a_w_after_aw, wvalid && wready |-> wq_count_q != '0)
   `GZ_ASSERT(a_w_last, wvalid && wready |-> wlast == (w_sent_q + 5'd1 == wq_beats_q[wq_rd_q]))
   `GZ_ASSERT(a_w_idle, idle |-> wq_count_q == '0 && w_sent_q == '0)
-  `GZ_ASSERT(a_wrptr_okay, !$stable(wrptr) && !restart_prev_q |-> head_ok)
-  `GZ_ASSERT(a_wrptr_step, !$stable(wrptr) && !restart_prev_q |-> $past(wrptr)
+  `GZ_ASSERT(a_wrptr_okay, advance |-> head_ok)
+  `GZ_ASSERT(a_wrptr_step, advance |-> $past(wrptr)
                            == sh_offset_q[head_q] && wrptr == head_end)
   `GZ_ASSERT(a_wrptr_moves, head_ok |-> ##[0:3] !$stable(wrptr))
   `GZ_ASSERT(a_restart_offset, $rose(awvalid) && restarted_q |-> aw_offset == '0)
+  `GZ_ASSERT(a_restart_quiet, $rose(awvalid) && restarted_q |-> wrptr == '0 && sh_valid_q == '0
+                              && aw_outstanding_q == '0)
   `GZ_ASSERT(a_stop_after_error, $rose(awvalid) |-> !$past(blocked_q) || unblock_prev_q)
   `GZ_ASSERT(a_error_flag, blocked_q && !cleared_q |-> error)
   `GZ_ASSERT(a_inv_env, inv_env)
@@ -645,5 +657,7 @@ module fv_trace
   `GZ_COVER(c_error_then_resume, $fell(blocked_q))
   `GZ_COVER(c_wrap, advance && wrptr == '0)
   `GZ_COVER(c_restart_error, $rose(enable_q) && error)
+  `GZ_COVER(c_restart_busy, $rose(enable_q) && error && aw_outstanding_q != '0)
+  `GZ_COVER(c_new_lap_busy, $rose(awvalid) && restarted_busy_q)
 
 endmodule
