@@ -220,6 +220,10 @@ module tb_trace;
   int done_offsets[$];
   int done_lengths[$];
   int okay_beats;
+  int aw_taken;
+  int responses;
+  int old_bursts;  // bursts issued before the last enable
+  int okay_old;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,6 +239,7 @@ module tb_trace;
         beats_left.push_back(int'(awlen) + 1);
         burst_ids.push_back(awid);
         aw_offsets.push_back(int'(awaddr - Base));
+        aw_taken++;
         aw_lengths.push_back(int'(awlen) + 1);
       end
       if (wvalid && wready) begin
@@ -263,11 +268,13 @@ module tb_trace;
           if (bresp == 2'b00) begin
             image[done_offsets[0]+16*beat] = beats_sent[0];
             okay_beats++;
+            if (responses < old_bursts) okay_old++;
           end
           void'(beats_sent.pop_front());
         end
         void'(done_offsets.pop_front());
         void'(done_lengths.pop_front());
+        responses++;
       end
       if ((!bvalid || bready) && done_ids.size() != 0 && !hold_b && chance(60)) begin
         bvalid <= 1'b1;
@@ -390,6 +397,56 @@ module tb_trace;
              test_name, lost, okay_at_error, new_beats);
   endtask
 
+  // An enable with okay bursts in flight waits for their responses before the
+  // first burst of the new lap, which starts at offset zero.
+  task automatic test_restart_busy();
+    longint start_cycle;
+    int new_beats;
+    start_cycle = cycle;
+    events_left = 60;
+    hold_b = 1'b1;
+    while (done_ids.size() < 3 && cycle < start_cycle + 20000) @(posedge clk_i);
+    enable <= 1'b0;
+    repeat (3) @(posedge clk_i);
+
+    // counts are read between edges
+    @(negedge clk_i);
+    if (done_ids.size() == 0) fail("no burst in flight at the enable");
+    old_bursts = aw_taken + int'(awvalid);
+    enable = 1'b1;
+    events_left = 30;
+    repeat (30) begin
+      @(negedge clk_i);
+      if (aw_taken + int'(awvalid) > old_bursts) begin
+        fail("burst issued before the old bursts answered");
+      end
+    end
+    if (done_ids.size() == 0) fail("no burst in flight after the enable");
+    hold_b = 1'b0;
+    while ((events_left != 0 || !idle) && cycle < start_cycle + 80000) @(posedge clk_i);
+    repeat (20) @(posedge clk_i);
+    if (!idle) fail("writer not idle after the restart");
+
+    // image from offset zero
+    new_beats = int'(wrptr) / 16;
+    if (new_beats == 0) fail("no record written after the restart");
+    for (int beat = 0; beat < new_beats; beat++) begin
+      if (!image.exists(16 * beat)) begin
+        fail($sformatf("offset %0h never written", 16 * beat));
+      end else if (image[16*beat][31:0] !== 32'(events_sent - new_beats + beat)) begin
+        fail($sformatf("offset %0h holds event %0d, expected %0d", 16 * beat,
+                       image[16*beat][31:0], events_sent - new_beats + beat));
+      end
+    end
+    if (lost != 0) fail($sformatf("%0d records lost without an error", lost));
+    if (okay_old + new_beats != events_sent) begin
+      fail($sformatf("%0d written before and %0d after the restart of %0d", okay_old, new_beats,
+                     events_sent));
+    end
+    $display("%s: %0d records written before and %0d after the restart", test_name, okay_old,
+             new_beats);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "alternate";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -399,6 +456,10 @@ module tb_trace;
     hold_b = 1'b0;
     hold_after_fail = 1'b0;
     okay_beats = 0;
+    aw_taken = 0;
+    responses = 0;
+    old_bursts = 0;
+    okay_old = 0;
     err_clr = 1'b0;
     events_left = 0;
     sweeps_left = 0;
@@ -415,6 +476,7 @@ module tb_trace;
       "alternate": test_alternate();
       "restart_error": test_restart_error(1'b0);
       "restart_in_flight": test_restart_error(1'b1);
+      "restart_busy": test_restart_busy();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
