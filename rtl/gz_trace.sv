@@ -102,6 +102,7 @@ module gz_trace
   logic   [   WaitW-1:0]           wait_q;
   logic   [        31:0]           next_off_q;  // byte offset of the next burst
   logic                            aw_pending_q;
+  logic   [AxiAddrW-1:0]           aw_addr_q;
   burst_t                          aw_burst_q;
   logic   [   SlotW-1:0]           aw_slot_q;
   logic                            issue;
@@ -340,6 +341,7 @@ module gz_trace
       wait_q <= '0;
       aw_pending_q <= 1'b0;
       aw_burst_q <= '0;
+      aw_addr_q <= '0;
       aw_slot_q <= '0;
       next_off_q <= '0;
       off_moved_q <= 1'b0;
@@ -356,6 +358,7 @@ module gz_trace
       if (issue) begin
         aw_pending_q <= 1'b1;
         aw_burst_q <= '{offset: next_off_q, beats: issue_beats};
+        aw_addr_q <= next_addr;
         aw_slot_q <= tail_q;
         next_off_q <= (end_in_reach_q && issue_beats == beats_limit) ? '0 :
                       next_off_q + (32'(issue_beats) << 4);
@@ -375,7 +378,7 @@ module gz_trace
 
   assign awvalid_o = aw_pending_q;
   assign awid_o = AxiIdW'(aw_slot_q);
-  assign awaddr_o = cfg_i.base[AxiAddrW-1:0] + AxiAddrW'(aw_burst_q.offset);
+  assign awaddr_o = aw_addr_q;
   assign awlen_o = 8'(aw_burst_q.beats - LenW'(1));
 
   // WRITE DATA
@@ -519,7 +522,7 @@ module gz_trace
                   (w_bursts_q == '0) && (w_left_q == '0);
 
   logic unused_trace;
-  assign unused_trace = ^{bid_i, to_page_bytes[3:0], next_addr[AxiAddrW-1:12], buf_in_ready};
+  assign unused_trace = ^{bid_i, to_page_bytes[3:0], buf_in_ready};
 
   // ASSERTIONS
   `GZ_ASSERT(a_buf_room, buf_push |-> buf_in_ready)
@@ -530,6 +533,8 @@ module gz_trace
   `GZ_ASSERT(a_b_known_slot,
              bvalid_i |-> slot_valid_q[SlotW'(bid_i)] && !slot_done_q[SlotW'(bid_i)])
   `GZ_ASSERT(a_outstanding_range, outstanding_q <= (SlotW + 1)'(Slots))
+  `GZ_ASSERT(a_aw_addr,
+             awvalid_o |-> awaddr_o == cfg_i.base[AxiAddrW-1:0] + AxiAddrW'(aw_burst_q.offset))
   `GZ_ASSERT(a_no_4k_cross,
              awvalid_o |-> ({1'b0, awaddr_o[11:0]} + {1'b0, awlen_o, 4'h0} + 13'd16 <= 13'd4096))
   `GZ_ASSERT(a_unassigned_bound, unassigned_q <= buf_count + BufCntW'(buf_push))
