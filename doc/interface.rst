@@ -733,7 +733,8 @@ Engine
 
 The engine takes one job at a time from the 16-entry queue and walks it in
 steps of four tokens, starting one step per cycle. A step waits until its
-tokens have arrived.
+tokens have arrived. The job being walked has left the queue, so 16 more jobs
+can wait behind it before the job-queue check drops a close.
 
 - STORE copies the tokens into the chunks, then sets the count to 1. The
   entry reads as valid from then on.
@@ -994,13 +995,26 @@ restart.
 Bursts use the IDs 0 to 3 in turn, so responses may return out of order.
 A burst is issued once 8 records wait, or the oldest waiting record has
 waited 8 cycles, or the burst reaches a 4 KB boundary, the buffer end or the
-free space. Setting ``TRACE_CTRL.enable`` starts the buffer over once every
-burst in flight has responded: the next record goes to offset zero,
-``TRACE_WRPTR`` reads zero and a rewind still pending from an error is
-dropped, so software sets ``TRACE_RDPTR`` to zero before it enables the
-writer. An error response in the cycle of a TRACE_ERR_CLR wins, so the error
-stays set. Clearing the enable
-stops taking records; bursts already formed still complete.
+free space.
+
+Writing 1 to ``TRACE_CTRL.enable`` while it reads 0 starts the buffer over
+once every burst in flight has responded. Until then ``TRACE_WRPTR`` keeps its
+value. Then the next record goes to offset zero, ``TRACE_WRPTR`` reads zero
+and a rewind still pending from an error is dropped, so software sets
+``TRACE_RDPTR`` to zero before it enables the writer. Records of bursts that
+were in flight at the enable belong to the old buffer and are not counted in
+``TRACE_LOST``. Writing 1 while the writer is enabled has no effect. The
+enable clears neither ``TRACE_STATUS.error`` nor ``TRACE_LOST``, and while an
+error is set no burst is issued, so writing after an enable waits for
+TRACE_ERR_CLR. Clearing the enable stops taking records, and bursts already
+formed still complete.
+
+TRACE_ERR_CLR takes effect one cycle after the edge that completes its APB
+write. An error response taken at that edge wins, so the error stays set. A
+response taken at the write edge or before it is cleared with the rest. A
+clear while the writer is disabled ends the stop in the same way: records
+already taken are written from the rewind point, and new records are taken
+only once the writer is enabled again.
 
 ``TRACE_STATUS.idle`` is set when no sweep runs, no burst is outstanding,
 the writer holds no record and, while it is enabled, the event FIFO is
