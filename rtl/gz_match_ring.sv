@@ -39,14 +39,26 @@ module gz_match_ring
   // ACCEPTANCE
   // A token is kept only when the whole ring word it lands in is free, so a
   // word written back never overwrites tokens of a job still waiting.
+  // The test splits both positions at the ring size instead of forming the
+  // 32-bit distance, whose carry chain held up the word write. The tail is
+  // near when its upper part equals that of the word end, or the one below
+  // it, and its lower part lies on the matching side.
+  localparam int unsigned RingW = $clog2(RingTokens);
+  localparam int unsigned RingHighW = PosW - RingW;
+
   logic [PosW-1:0] word_end;
-  logic [PosW-1:0] ahead;
+  logic [RingHighW-1:0] word_end_below;
+  logic [RingHighW-1:0] tail_high;
+  logic [RingW-1:0] tail_low;
   logic accept;
   logic word_done;
 
   assign word_end = {recv_q[PosW-1:3], 3'b000} + PosW'(TokPerWord);
-  assign ahead = word_end - tail_i;
-  assign accept = (ahead <= PosW'(RingTokens));
+  assign word_end_below = word_end[PosW-1:RingW] - RingHighW'(1);
+  assign tail_high = tail_i[PosW-1:RingW];
+  assign tail_low = tail_i[RingW-1:0];
+  assign accept = ((tail_high == word_end[PosW-1:RingW]) && (tail_low <= word_end[RingW-1:0]))
+                  || ((tail_high == word_end_below) && (tail_low >= word_end[RingW-1:0]));
   assign word_done = tok_valid_i && accept && (recv_q[2:0] == 3'd7);
 
   // TRANSACTION ORDER
@@ -215,6 +227,7 @@ module gz_match_ring
   assign busy_o = wb_valid_q;
 
   // ASSERTIONS
+  `GZ_ASSERT_INIT(a_ring_split, RingTokens == (1 << RingW))
   `GZ_ASSERT(a_read_in_ring, rd_req_i |-> ((rd_pos_i - tail_i) < PosW'(RingTokens)))
   `GZ_ASSERT_MUTEX(a_one_bank_write, bank_we[0], bank_we[1])
   `GZ_ASSERT(a_order_flags, (open_q & early_q) == '0)
