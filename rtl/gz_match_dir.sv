@@ -225,17 +225,36 @@ module gz_match_dir
   end
 
   // RING DISTANCE
-  // The end of the record and its distance from the tail are computed here,
-  // from the decision pointer and the tail that the record meets at stage 10.
-  // That keeps the two 32-bit adders out of the decision. The tail comes in
-  // two parts, each with its own distance, and CLEAR zeroes both pointers, so
-  // no select waits in front of an adder.
+  // The end of the record is computed and tested against the tail here, from
+  // the decision pointer and the tail that the record meets at stage 10.
+  // That keeps the 32-bit adder out of the decision. The tail comes in two
+  // parts, each with its own test, and CLEAR zeroes both pointers, so no
+  // select waits in front of the adder.
+  // The main tail arrives late from the engine's job queue, so the distance
+  // is never formed. Both positions are split at the ring size. The tail is
+  // near when its upper part equals that of the end, or the one below it,
+  // and its lower part lies on the matching side.
+  localparam int unsigned RingW = $clog2(RingTokens);
+  localparam int unsigned RingHighW = PosW - RingW;
+
+  function automatic logic ring_near(input logic [PosW-1:0] end_pos,
+                                     input logic [RingHighW-1:0] end_below,
+                                     input logic [PosW-1:0] tail);
+    logic [RingHighW-1:0] tail_high;
+    logic [RingW-1:0] tail_low;
+    logic [RingW-1:0] end_low;
+    tail_high = tail[PosW-1:RingW];
+    tail_low = tail[RingW-1:0];
+    end_low = end_pos[RingW-1:0];
+    ring_near = ((tail_high == end_pos[PosW-1:RingW]) && (tail_low <= end_low))
+                || ((tail_high == end_below) && (tail_low >= end_low));
+  endfunction
+
   logic advance;
   logic [PosW-1:0] dec_ptr_next;
   logic [PosW-1:0] rec_end_next;
   logic [PosW-1:0] rec_end_word_next;
-  logic [PosW-1:0] ring_dist_main;
-  logic [PosW-1:0] ring_dist_coll;
+  logic [RingHighW-1:0] rec_end_below;
   logic [PosW-1:0] rec_end_q;
   logic ring_far_main_q;
   logic ring_far_coll_q;
@@ -245,10 +264,9 @@ module gz_match_dir
   assign rec_end_next = dec_ptr_next + PosW'(look_q.length_m1) + PosW'(1);
   assign rec_end_word_next = (dec_ptr_next + PosW'(look_q.length_m1) + PosW'(TokPerWord))
                              & ~PosW'(TokPerWord - 1);
-  assign ring_dist_main = rec_end_word_next - tail_main_i;
-  assign ring_dist_coll = rec_end_word_next - tail_coll_i;
+  assign rec_end_below = rec_end_word_next[PosW-1:RingW] - RingHighW'(1);
 
-  // Both distances are registered before the choice, because synthesis
+  // Both tests are registered before the choice, because synthesis
   // merges two chosen differences into one, with the choice in front.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,8 +281,8 @@ module gz_match_dir
       ring_coll_q <= 1'b0;
     end else begin
       rec_end_q <= rec_end_next;
-      ring_far_main_q <= (ring_dist_main > PosW'(RingTokens));
-      ring_far_coll_q <= (ring_dist_coll > PosW'(RingTokens));
+      ring_far_main_q <= !ring_near(rec_end_word_next, rec_end_below, tail_main_i);
+      ring_far_coll_q <= !ring_near(rec_end_word_next, rec_end_below, tail_coll_i);
       ring_coll_q <= tail_coll_sel_i;
     end
   end
@@ -671,6 +689,7 @@ module gz_match_dir
   assign busy_o = look.valid || look_q.valid || look_qq.valid || !rowq_empty;
 
   // ASSERTIONS
+  `GZ_ASSERT_INIT(a_ring_split, RingTokens == (1 << RingW))
   `GZ_COVER(c_rowq_backlog, rowq_level >= 2)
   `GZ_COVER(c_cam_hit, look_qq.valid && (|cam_hit))
   `GZ_COVER(c_stash_insert, do_insert && use_stash)
