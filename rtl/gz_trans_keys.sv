@@ -223,11 +223,14 @@ module gz_trans_keys
   entry_t [TransStash-1:0] stash7;
   logic [NumBanks-1:0][NumWays-1:0] way_hit7;
 
-  logic wr9_key_hit;
-  logic wr8_key_hit;
+  // The patch compares are made a cycle early, see below.
+  logic [NumBanks-1:0] wr9_patch_q;
+  logic [NumBanks-1:0] wr8_patch_q;
+  logic wr9_key_hit_q;
+  logic wr8_key_hit_q;
+  logic unused_wr9;
 
-  assign wr9_key_hit = (wr9_q.entry.key == req7_q.key);
-  assign wr8_key_hit = (wr8_q.entry.key == req7_q.key);
+  assign unused_wr9 = ^{wr9_q.bank, wr9_q.set};
 
   always_comb begin
     row7 = row7_q;
@@ -237,26 +240,24 @@ module gz_trans_keys
     stash7 = stash_q;
     stash_used7 = stash_valid_q;
     for (int b = 0; b < NumBanks; b++) begin
-      if (wr9_q.valid && !wr9_q.stash && (wr9_q.bank == BankW'(b))
-          && (wr9_q.set == req7_q.set[b])) begin
+      if (wr9_patch_q[b]) begin
         row7[b][wr9_q.way] = wr9_q.entry;
         occ7[b][wr9_q.way] = 1'b1;
-        way_hit7[b][wr9_q.way] = wr9_key_hit;
+        way_hit7[b][wr9_q.way] = wr9_key_hit_q;
       end
-      if (wr8_q.valid && !wr8_q.stash && (wr8_q.bank == BankW'(b))
-          && (wr8_q.set == req7_q.set[b])) begin
+      if (wr8_patch_q[b]) begin
         row7[b][wr8_q.way] = wr8_q.entry;
         occ7[b][wr8_q.way] = 1'b1;
-        way_hit7[b][wr8_q.way] = wr8_key_hit;
+        way_hit7[b][wr8_q.way] = wr8_key_hit_q;
       end
     end
-    if (wr9_q.valid && wr9_q.stash && wr9_key_hit) begin
+    if (wr9_q.valid && wr9_q.stash && wr9_key_hit_q) begin
       stash_hit7[wr9_q.slot] = 1'b1;
     end
     if (wr8_q.valid && wr8_q.stash) begin
       stash7[wr8_q.slot] = wr8_q.entry;
       stash_used7[wr8_q.slot] = 1'b1;
-      if (wr8_key_hit) begin
+      if (wr8_key_hit_q) begin
         stash_hit7[wr8_q.slot] = 1'b1;
       end
     end
@@ -399,6 +400,30 @@ module gz_trans_keys
       end
     end
     wr8_d.entry = new_entry7;
+  end
+
+  // PATCH COMPARES
+  // The lookup at stage 6 is compared with the two writes that will be at
+  // stages 8 and 9 when it reaches stage 7. Synthesis shares the write
+  // register with the count macros' read address, which makes it too slow to
+  // compare at stage 7. A way write takes the set of its own lookup in the
+  // bank it writes, so the later write compares the two lookups' sets.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr9_patch_q <= '0;
+      wr8_patch_q <= '0;
+      wr9_key_hit_q <= 1'b0;
+      wr8_key_hit_q <= 1'b0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        wr9_patch_q[b] <= wr8_q.valid && !wr8_q.stash && (wr8_q.bank == BankW'(b))
+                          && (wr8_q.set == req6_q.set[b]);
+        wr8_patch_q[b] <= wr8_d.valid && !wr8_d.stash && (wr8_d.bank == BankW'(b))
+                          && (req7_q.set[b] == req6_q.set[b]);
+      end
+      wr9_key_hit_q <= (wr8_q.entry.key == req6_q.key);
+      wr8_key_hit_q <= (req7_q.key == req6_q.key);
+    end
   end
 
   // STAGE 8: RESULT AND WRITE
