@@ -497,8 +497,12 @@ module gz_trans_keys
   end
 
   // READ PORT
+  // The read address reaches many macro pins and arrives late, so the write
+  // on the read edge is registered and compared with the registered address.
   logic [TransIdxW-1:0] rd_index_q;
-  logic rd_fwd_q;
+  logic [NumBanks-1:0] rd_wr_bank_q;
+  logic [TransSetW-1:0] rd_wr_set_q;
+  logic rd_fwd_q;  // from registers, not one itself
   row_t rd_row;
   entry_t rd_entry;
   logic [BankW-1:0] rd_bank_q;
@@ -508,11 +512,13 @@ module gz_trans_keys
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_index_q <= '0;
-      rd_fwd_q   <= 1'b0;
+      rd_index_q   <= '0;
+      rd_wr_bank_q <= '0;
+      rd_wr_set_q  <= '0;
     end else if (rd_en_i) begin
-      rd_index_q <= rd_index_i;
-      rd_fwd_q   <= !rd_index_i[TransIdxW-1] && main_we[rd_bank] && (wr8_q.set == rd_set);
+      rd_index_q   <= rd_index_i;
+      rd_wr_bank_q <= main_we;
+      rd_wr_set_q  <= wr8_q.set;
     end
   end
 
@@ -520,6 +526,7 @@ module gz_trans_keys
   assign rd_set_q  = rd_index_q[WayW+:TransSetW];
   assign rd_way_q  = rd_index_q[WayW-1:0];
   assign rd_slot_q = rd_index_q[SlotW-1:0];
+  assign rd_fwd_q  = !rd_index_q[TransIdxW-1] && rd_wr_bank_q[rd_bank_q] && (rd_wr_set_q == rd_set_q);
 
   // The copy row is fetched before the valid bit is sampled, so a row being
   // written on the read edge is taken from the write itself.
