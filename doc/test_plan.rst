@@ -100,12 +100,26 @@ Transaction, trace and sweep tests
      - idle and active samples folded into the overflow ID (C5)
    * - ``top_txn_limits``
      - run and repeat limits of the compressor
+   * - ``top_txn_matcher``
+     - narrow-signature build: colliding bursts at every gap from 0 to 8
+       idle samples, single-signature bursts, a job queue driven full behind
+       a 256-token compare, and mixed new, known and colliding closes; exact
+       counts and drops, one trigger or merge per new transaction
    * - ``top_trace_basic``, ``top_trace_wrap``
      - records in memory against the model, wrap, full buffer and drops
    * - ``top_trace_error_mid``
      - an error on a middle burst with others outstanding (R9)
    * - ``top_trace_err_resume``
      - resume only after every old response (C3)
+   * - ``top_trace_en_after_resp``, ``top_trace_en_bursts_out``,
+       ``top_trace_clr_then_en``, ``top_trace_err_disabled``
+     - enable, clear and error response in four orders: the writer restarts
+       at offset zero only after the clear and every old response, with
+       ``TRACE_LOST`` kept
+   * - ``top_trace_clr_race``
+     - an error response from 6 edges before to 3 edges after a
+       ``TRACE_ERR_CLR`` write; a response after the write edge keeps the
+       error
    * - ``top_sweep_states``, ``top_sweep_trans``, ``top_sweep_live``,
        ``top_sweep_cancel``
      - every table swept in full, sweeps while monitoring (R10, C2), cancel
@@ -122,7 +136,11 @@ saturation), ``dict_unit_*``, ``comp_*`` (compression rules, window, every
 depth, runaway cuts, narrow signature), ``match_*`` (job queue, engine,
 collisions, drops, arbitration), ``sweep_unit_*`` (full sweeps and cancel),
 ``trace_unit_alternate_*`` (event and sweep records alternate),
-``trig_unit`` and ``regs_unit``. The model
+``trace_unit_restart_*`` (restart with an error set, with bursts in flight
+and while busy, checked against the memory image),
+``trig_unit`` and ``regs_unit`` (also that ``TRACE_STATUS.full`` reads as it
+was one cycle before the access phase, and that a read whose setup phase
+falls in reset returns its own register). The model
 itself has a self-test with two replays in Python (``dv/model``), run first
 by ``make test``.
 
@@ -170,52 +188,52 @@ cores. A failed, errored or undecided proof fails it, unless
        at that requester's index; the sweep uses one port at a time; a
        waiting register-file read sees at most one sweep read on its port
    * - ``gz_trace``
-     - 16-bit AXI address, 2-bit ID, ``TRACE_SIZE`` 256 to 8,432 bytes, any
-       aligned base
-     - bounded, depth 25
+     - 16-bit AXI address, ``TRACE_SIZE`` 256 to 8,432 bytes, any aligned
+       base; as built (four bursts of up to 16 beats) and small (two bursts
+       of up to two beats, a 4-beat buffer, issue after 2 records or 2
+       cycles)
+     - unbounded proof (k-induction, length 3) at both sizes; bounded run
+       at depth 25 and a cover run beside them
      - at most four AW outstanding; no burst crosses 4 KB or the buffer end;
        IDs 0 to 3 in turn, never reused while outstanding; W beats only
        after their AW and WLAST exactly on the last beat of each AW length;
        ``TRACE_WRPTR`` moves only over the oldest burst, once it and every
        earlier burst of the run came back OKAY, from its start to its end
        and within four cycles; after an enable, ``TRACE_WRPTR`` reads zero
-       and the next burst starts at offset zero; no new burst after an error
-       response until ``TRACE_ERR_CLR`` and every earlier burst has sent its
-       data and answered; ``TRACE_STATUS.error`` stays set until cleared
+       and the next burst starts at offset zero, and no burst is in flight
+       at that restart; no new burst after an error response until
+       ``TRACE_ERR_CLR`` and every earlier burst has sent its data and
+       answered; ``TRACE_STATUS.error`` stays set until cleared
 
 The trace writer's subordinate takes AW and W at will and answers any burst
 whose AW and last W beat it has taken, in any order and with any response,
 holding B until ``bready``. Software keeps base and size from reset, holds
-``TRACE_RDPTR`` at zero while the writer is disabled, advances it over unread
-bytes, enables the writer only while it is idle, and issues
-``TRACE_ERR_CLR`` only while the error is set. The main run also leaves out
-an enable while the error is set and a clear in the cycle of an error
-response; each runs as a task of its own (``trace:restart_error`` at depth
-25, ``trace:clear_race`` at depth 20).
+``TRACE_RDPTR`` at zero while the writer is disabled, and advances it over
+unread bytes. It may enable the writer at any time, also while an error is
+set, and may issue ``TRACE_ERR_CLR`` in the cycle of a new error response.
+The writer's burst count, burst length, beat buffer depth and issue limits
+are parameters, so the same harness builds both sizes (tasks ``trace:prove``
+and ``trace:prove_small``). The induction needs seven helper invariants over
+the writer's slot table, beat buffer and pointers. They are proved with the
+properties and also run as concurrent assertions in the simulator.
 
-A cover run of the same harness reaches the first error response at step 10,
-the first pointer advance at 11, a resume after a cleared error at 14 and
-four bursts outstanding at 23, so the depth of 25 includes four outstanding
-bursts by two cycles only. A single longer run, outside ``make formal``, found
-no failure through step 30 and was stopped after 50 minutes. A PDR run on the
-trace writer was stopped after 20 minutes at frame 16 without an answer, so
-it is not part of ``make formal``.
+The bounded run (``trace:bmc``, depth 25) and the cover run (``trace:reach``,
+depth 40, every cover reached between steps 10 and 22) stay beside the
+proofs. ``make formal`` took 2.5 minutes for the four trace tasks on a loaded
+machine. A PDR run without the invariants proved 11 of 18 properties in 20
+minutes and is not used.
 
-The two tasks first failed and showed two faults of the trace writer, both
-fixed in the RTL since:
+The formal model checks no record data, nor ``TRACE_LOST``, the full flag,
+the watermark or the 8-record and 8-cycle issue rule. Record order and loss
+are checked by the unit tests ``trace_unit_restart_error``,
+``trace_unit_restart_in_flight`` and ``trace_unit_restart_busy`` (memory
+image against the records taken) and by the top-level trace tests.
 
-- ``trace:clear_race``: burst 0 answered SLVERR, burst 1 answered SLVERR in
-  the cycle of ``TRACE_ERR_CLR``. The error read zero and writing resumed
-  without a clear for the second error. An error response now wins over the
-  clear.
-- ``trace:restart_error``: burst 0 at offset 0 answered OKAY and burst 1 at
-  offset 0x10 SLVERR; software disabled the writer, enabled it while the
-  error was set, then cleared the error. The next burst started at 0x10
-  while ``TRACE_WRPTR`` read zero. A restart now drops a pending rewind and
-  waits for every burst in flight. The property that no burst follows an
-  error before the clear and every old response was relaxed by one cycle,
-  to the cycle in which the harness sees both; the restart path resumes one
-  cycle earlier than the rewind path.
+Two faults of the trace writer were found by earlier bounded tasks and are
+fixed in the RTL: an error response in the cycle of ``TRACE_ERR_CLR`` was
+lost with the clear, and a restart while an error was set resumed at the
+failed burst while ``TRACE_WRPTR`` read zero. Both cases are now inside the
+software behaviour of the main tasks.
 
 Coverage
 ~~~~~~~~
@@ -266,7 +284,7 @@ measured 98.8% of lines (2,866 of 2,900) and 98.0% of branches (813 of
      - none
      - four lines of the hash functions
 
-Every cover point is hit except ``c_state_sat`` in ``gz_dict.sv``. A state
+Every cover point is hit except ``c_state_sat`` in ``gz_dict_run.sv``. A state
 count is 48 bits wide and cannot be preloaded, so no test saturates one, and
 ``make coverage`` fails on this point until a test does.
 
@@ -428,12 +446,12 @@ against the RTL, where each passed.
    * - m05
      - dictionary stage-4 ``first`` resets to 1
      - equivalent. ``python3 dv/mutants/prove.py m05`` runs the same passes
-       on the dictionary (about four minutes). ``s4_first_q`` and ``s4_cls``
+       on ``gz_dict_run``, the dictionary's stages 4 to 8 (a few seconds). ``s4_first_q`` and ``s4_cls``
        are left out of the match, because they differ while stage 4 holds no
        slot, and every reader of them is gated by ``s4_sample``. The RAMs that
        ``equiv_make`` shares between the two copies are cut into free inputs
        for the induction. The same script fails when ``s4_first_q`` is loaded
-       with ``s3_first_q || s3_same_q``.
+       with ``s3_first_i || s3_same_i``.
    * - m19
      - ``prdata_o`` all ones outside a read access
      - waived. APB4 defines PRDATA only during a read transfer, and the
