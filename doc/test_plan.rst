@@ -284,9 +284,9 @@ measured 98.8% of lines (2,866 of 2,900) and 98.0% of branches (813 of
      - none
      - four lines of the hash functions
 
-Every cover point is hit except ``c_state_sat`` in ``gz_dict_run.sv``. A state
-count is 48 bits wide and cannot be preloaded, so no test saturates one, and
-``make coverage`` fails on this point until a test does.
+Every cover point is hit. ``c_state_sat`` in ``gz_dict_run.sv`` is hit only by
+``dict_unit_state_sat``, whose count is preset through the RAM model, because
+a 48-bit state count can be neither reached nor preloaded at the top level.
 
 Mutants
 -------
