@@ -379,6 +379,9 @@ module gz_match_engine
   logic op_valid;
   logic op_pop;
   op_t  op;
+  logic op_fwd_q;  // the head is the entry of the last update
+  logic fwd_valid_q;
+  logic [DirIdxW-1:0] fwd_index_q;
   logic coll_op_push;
   logic coll_op_store;
   op_t  coll_op;
@@ -397,21 +400,48 @@ module gz_match_engine
     end
   end
 
-  gz_fifo #(
-      .Width($bits(op_t)),
-      .Depth(OpDepth)
-  ) u_ops (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (op_push),
-      .in_ready_o (op_in_ready),
-      .in_data_i  (op_in),
-      .out_valid_o(op_valid),
-      .out_ready_i(op_pop),
-      .out_data_o (op),
-      .count_o    (op_count)
-  );
+  // The queue shifts toward slot 0, which is the head, so the count update
+  // starts at flops and not at a read through a queue pointer.
+  op_t  [          OpDepth-1:0] op_slot_q;
+  logic [$clog2(OpDepth+1)-1:0] op_count_q;
+  logic [  $clog2(OpDepth)-1:0] op_fill;        // slot that a push writes
+  logic [          DirIdxW-1:0] op_next_index;  // head after a pop
+
+  assign op_valid = (op_count_q != '0);
+  assign op_in_ready = (op_count_q != ($clog2(OpDepth + 1))'(OpDepth));
+  assign op = op_slot_q[0];
+  assign op_count = op_count_q;
+  assign op_fill = ($clog2(OpDepth))'(op_count_q - ($clog2(OpDepth + 1))'(op_pop));
+  assign op_next_index = (op_count_q >= ($clog2(OpDepth + 1))'(2)) ? op_slot_q[1].dir_index
+                                                                   : op_in.dir_index;
+
+  always_ff @(posedge clk_i) begin
+    if (op_pop) begin
+      op_slot_q[OpDepth-2:0] <= op_slot_q[OpDepth-1:1];
+    end
+    if (op_push) begin
+      op_slot_q[op_fill] <= op_in;
+    end
+  end
+
+  // The forwarding match of the next head is found a cycle early, against
+  // the entry that updates this cycle or else the last one updated.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_count_q <= '0;
+      op_fwd_q   <= 1'b0;
+    end else if (clear_i) begin
+      op_count_q <= '0;
+      op_fwd_q   <= 1'b0;
+    end else begin
+      op_count_q <= op_count_q + ($clog2(OpDepth + 1))'(op_push) - ($clog2(OpDepth + 1))'(op_pop);
+      if (op_pop) begin
+        op_fwd_q <= (op_next_index == op.dir_index);
+      end else if (!op_valid) begin
+        op_fwd_q <= fwd_valid_q && (op_in.dir_index == fwd_index_q);
+      end
+    end
+  end
 
   // COLLISION SEARCH
   logic c_coll_done;
@@ -458,8 +488,6 @@ module gz_match_engine
   // result is kept in a forwarding register, so a repeat of the same entry
   // skips the read and takes one cycle.
   logic [DirStash-1:0][CountW-1:0] stash_cnt_q;
-  logic                            fwd_valid_q;
-  logic [ DirIdxW-1:0]             fwd_index_q;
   logic [  CountW-1:0]             fwd_count_q;
   logic                            rd_wait_q;  // count read issued, data this cycle
   logic                            tbl_pend_q;
@@ -486,7 +514,7 @@ module gz_match_engine
   logic                   op_read;
 
   assign op_stash = op.dir_index[DirIdxW-1];
-  assign op_fwd   = fwd_valid_q && (fwd_index_q == op.dir_index);
+  assign op_fwd   = op_fwd_q;
   assign evt_free = !evt_o.valid || evt_ready_i;
 
   always_comb begin
@@ -621,6 +649,7 @@ module gz_match_engine
   `GZ_ASSERT(a_no_flush_in_search, flush |-> !coll_active)
   `GZ_ASSERT(a_store_len, c_q.valid && c_q.kind == JOB_STORE |-> !c_q.force_miss)
   `GZ_ASSERT_KNOWN_IF(a_op_known, op, op_valid)
+  `GZ_ASSERT(a_op_fwd, op_valid |-> (op_fwd_q == (fwd_valid_q && (fwd_index_q == op.dir_index))))
 
 `ifndef SYNTHESIS
   // the step rules written plainly
