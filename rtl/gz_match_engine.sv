@@ -650,6 +650,9 @@ module gz_match_engine
   `GZ_ASSERT(a_store_len, c_q.valid && c_q.kind == JOB_STORE |-> !c_q.force_miss)
   `GZ_ASSERT_KNOWN_IF(a_op_known, op, op_valid)
   `GZ_ASSERT(a_op_fwd, op_valid |-> (op_fwd_q == (fwd_valid_q && (fwd_index_q == op.dir_index))))
+  `GZ_COVER(c_op_full, op_count_q == ($clog2(OpDepth + 1))'(OpDepth))
+  `GZ_COVER(c_op_fwd_queued, op_pop && op_fwd && (op_count_q >= ($clog2(OpDepth + 1))'(2)))
+  `GZ_COVER(c_op_fwd_after_pop, op_pop && op_fwd && $past(op_pop))
 
 `ifndef SYNTHESIS
   // the step rules written plainly
