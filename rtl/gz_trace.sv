@@ -141,72 +141,96 @@ module gz_trace
   // Offsets are kept below the buffer size, so one conditional add replaces the modulo.
   logic   [        32:0]           space_raw;
   logic   [        31:0]           space_bytes;
-  logic   [        31:0]           to_end_bytes;
-  logic   [        12:0]           to_page_bytes;
   logic   [AxiAddrW-1:0]           next_addr;
-  logic   [        31:0]           beats_space;
-  logic   [        31:0]           beats_end;
-  logic   [         8:0]           beats_page;
   logic   [    LenW-1:0]           beats_limit;
   logic   [        32:0]           unread_raw;
   logic   [        31:0]           unread_bytes;
   logic                            unread_reach;  // unread bytes at or above the watermark
 
   assign next_addr = cfg_i.base[AxiAddrW-1:0] + AxiAddrW'(next_off_q);
+
+  // free space for the full flag, from the current read pointer
   assign space_raw = {1'b0, cfg_i.rdptr} - {1'b0, next_off_q} - 33'd16;
   assign space_bytes = space_raw[32] ? (cfg_i.rdptr - next_off_q - 32'd16 + cfg_i.size)
                                      : space_raw[31:0];
+
+  // BURST LIMIT
+  // The three bounds are registered, each clamped to a full burst, and only their least is
+  // formed in the cycle of an issue. The bounds and the burst address lag next_off_q by a
+  // cycle. The offset never moves in the cycle before an issue: an issue is followed by a
+  // cycle of awvalid, and a rewind or restart blocks the next cycle through off_moved_q.
+  logic [        32:0] room_q;  // read pointer - 16
+  logic [        31:0] room_wrap_q;  // read pointer - 16 + size
+  logic [        31:0] rdptr_q;
+  logic                rdptr_moved;
+  logic [        32:0] room_raw;
+  logic [        31:0] room_bytes;
+  logic [        31:0] to_end_bytes;
+  logic [        12:0] to_page_bytes;
+  logic [        27:0] beats_space;
+  logic [        27:0] beats_end;
+  logic [         8:0] beats_page;
+  logic [    LenW-1:0] space_cap_d;
+  logic [    LenW-1:0] end_cap_d;
+  logic [    LenW-1:0] page_cap_d;
+  logic [    LenW-1:0] space_cap_q;
+  logic [    LenW-1:0] end_cap_q;
+  logic [    LenW-1:0] page_cap_q;
+  logic                end_near_q;  // the buffer end is a burst or less away
+  logic [AxiAddrW-1:0] next_addr_q;
+  logic                off_moved_q;
+
+  assign rdptr_moved = cfg_i.rdptr != rdptr_q;
+  assign room_raw = room_q - {1'b0, next_off_q};
+  assign room_bytes = room_raw[32] ? (room_wrap_q - next_off_q) : room_raw[31:0];
   assign to_end_bytes = cfg_i.size - next_off_q;
   assign to_page_bytes = 13'd4096 - {1'b0, next_addr[11:0]};
-  assign beats_space = space_bytes >> 4;
-  assign beats_end = to_end_bytes >> 4;
+  assign beats_space = room_bytes[31:4];
+  assign beats_end = to_end_bytes[31:4];
   assign beats_page = to_page_bytes[12:4];
 
-  // The burst limit is registered, one cycle behind the offset. The offset never moves
-  // in the cycle before an issue: an issue is followed by a cycle of awvalid, and a
-  // rewind or restart blocks the next cycle through off_moved_q.
-  logic [LenW-1:0] limit_d;
-  logic [LenW-1:0] limit_q;
-  logic            end_in_reach_d;
-  logic            end_in_reach_q;
-  logic            off_moved_q;
-
-  // Every bound is clamped to a full burst first, so the limit is the least
-  // of three short words, compared side by side.
-  logic [LenW-1:0] space_cap;
-  logic [LenW-1:0] end_cap;
-  logic [LenW-1:0] page_cap;
-
-  assign space_cap = (beats_space < 32'(MaxBurst)) ? LenW'(beats_space) : LenW'(MaxBurst);
-  assign end_cap   = (beats_end < 32'(MaxBurst)) ? LenW'(beats_end) : LenW'(MaxBurst);
-  assign page_cap  = (32'(beats_page) < 32'(MaxBurst)) ? LenW'(beats_page) : LenW'(MaxBurst);
-
-  always_comb begin
-    if ((space_cap <= end_cap) && (space_cap <= page_cap)) begin
-      limit_d = space_cap;
-    end else if (end_cap <= page_cap) begin
-      limit_d = end_cap;
-    end else begin
-      limit_d = page_cap;
-    end
-  end
-
-  // The end of the buffer sets the limit when no other bound is below it,
-  // which needs no wait for the limit itself.
-  assign end_in_reach_d = (beats_end <= 32'(MaxBurst)) && (end_cap <= space_cap)
-                          && (end_cap <= page_cap);
+  // The space bound comes from the read pointer of two cycles before. It is zeroed when the
+  // pointer moved in between, and the limit is zero in a cycle where the pointer moves, so a
+  // stale pointer can make the space look smaller, never larger. TRACE_SIZE and TRACE_BASE
+  // need no such guard, because they change only while the writer is disabled and idle.
+  assign space_cap_d = rdptr_moved ? '0 :
+                       (beats_space < 28'(MaxBurst)) ? LenW'(beats_space) : LenW'(MaxBurst);
+  assign end_cap_d = (beats_end < 28'(MaxBurst)) ? LenW'(beats_end) : LenW'(MaxBurst);
+  assign page_cap_d = (9'(beats_page) < 9'(MaxBurst)) ? LenW'(beats_page) : LenW'(MaxBurst);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      limit_q <= '0;
-      end_in_reach_q <= 1'b0;
+      rdptr_q <= '0;
+      room_q <= '0;
+      room_wrap_q <= '0;
+      space_cap_q <= '0;
+      end_cap_q <= '0;
+      page_cap_q <= '0;
+      end_near_q <= 1'b0;
+      next_addr_q <= '0;
     end else begin
-      limit_q <= limit_d;
-      end_in_reach_q <= end_in_reach_d;
+      rdptr_q <= cfg_i.rdptr;
+      room_q <= {1'b0, cfg_i.rdptr} - 33'd16;
+      room_wrap_q <= cfg_i.rdptr - 32'd16 + cfg_i.size;
+      space_cap_q <= space_cap_d;
+      end_cap_q <= end_cap_d;
+      page_cap_q <= page_cap_d;
+      end_near_q <= beats_end <= 28'(MaxBurst);
+      next_addr_q <= next_addr;
     end
   end
 
-  assign beats_limit  = limit_q;
+  always_comb begin
+    if (rdptr_moved) begin
+      beats_limit = '0;
+    end else if ((space_cap_q <= end_cap_q) && (space_cap_q <= page_cap_q)) begin
+      beats_limit = space_cap_q;
+    end else if (end_cap_q <= page_cap_q) begin
+      beats_limit = end_cap_q;
+    end else begin
+      beats_limit = page_cap_q;
+    end
+  end
 
   assign unread_raw   = {1'b0, wrptr_q} - {1'b0, cfg_i.rdptr};
   assign unread_bytes = unread_raw[32] ? (unread_raw[31:0] + cfg_i.size) : unread_raw[31:0];
@@ -358,9 +382,9 @@ module gz_trace
       if (issue) begin
         aw_pending_q <= 1'b1;
         aw_burst_q <= '{offset: next_off_q, beats: issue_beats};
-        aw_addr_q <= next_addr;
+        aw_addr_q <= next_addr_q;
         aw_slot_q <= tail_q;
-        next_off_q <= (end_in_reach_q && issue_beats == beats_limit) ? '0 :
+        next_off_q <= (end_near_q && issue_beats == end_cap_q) ? '0 :
                       next_off_q + (32'(issue_beats) << 4);
       end else if (awvalid_o && awready_i) begin
         aw_pending_q <= 1'b0;
@@ -522,7 +546,7 @@ module gz_trace
                   (w_bursts_q == '0) && (w_left_q == '0);
 
   logic unused_trace;
-  assign unused_trace = ^{bid_i, to_page_bytes[3:0], buf_in_ready};
+  assign unused_trace = ^{bid_i, room_bytes[3:0], to_end_bytes[3:0], to_page_bytes[3:0], buf_in_ready};
 
   // ASSERTIONS
   `GZ_ASSERT(a_buf_room, buf_push |-> buf_in_ready)
@@ -540,19 +564,23 @@ module gz_trace
   `GZ_ASSERT(a_unassigned_bound, unassigned_q <= buf_count + BufCntW'(buf_push))
 
 `ifndef SYNTHESIS
-  // the burst limit as the plain least of the bounds
+  // the bounds from the current read pointer and offset
+  logic [LenW-1:0] space_ref;
   logic [LenW-1:0] limit_ref;
 
   always_comb begin
-    limit_ref = LenW'(MaxBurst);
-    if (beats_space < 32'(limit_ref)) limit_ref = LenW'(beats_space);
-    if (beats_end < 32'(limit_ref)) limit_ref = LenW'(beats_end);
-    if (32'(beats_page) < 32'(limit_ref)) limit_ref = LenW'(beats_page);
+    space_ref = (space_bytes[31:4] < 28'(MaxBurst)) ? LenW'(space_bytes[31:4]) : LenW'(MaxBurst);
+    limit_ref = space_ref;
+    if (beats_end < 28'(limit_ref)) limit_ref = LenW'(beats_end);
+    if (9'(beats_page) < 9'(limit_ref)) limit_ref = LenW'(beats_page);
   end
 
-  `GZ_ASSERT(a_limit_least, limit_d == limit_ref)
-  `GZ_ASSERT(a_end_in_reach,
-             end_in_reach_d == ((beats_end <= 32'(MaxBurst)) && (LenW'(beats_end) == limit_ref)))
+  // A space bound taken from an older read pointer is never above the current one.
+  `GZ_ASSERT(a_space_not_stale, !rdptr_moved && $stable(next_off_q) && $stable(cfg_i.size) &&
+                                $past(cfg_i.size, 2) == cfg_i.size |-> space_cap_q <= space_ref)
+  `GZ_ASSERT(a_limit_least, issue |-> beats_limit == limit_ref)
+  `GZ_ASSERT(a_end_wrap, issue |-> (end_near_q && issue_beats == end_cap_q) ==
+                                   (32'(issue_beats) * BeatBytes == to_end_bytes))
 `endif
 
 endmodule

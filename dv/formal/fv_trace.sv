@@ -393,6 +393,7 @@ module fv_trace
   logic              inv_data;
   logic              inv_beats;
   logic              inv_errors;
+  logic              inv_ahead;
 
   assign lag = u_dut.head_q - head_q;
   assign outstanding = u_dut.outstanding_q;
@@ -553,6 +554,15 @@ module fv_trace
                       (!blocked_q || stopped ||
                        ((sh_valid_q & ~sh_answered_q) == '0 && wq_count_q == '0));
 
+  // terms of the burst limit and address taken a cycle ahead, or their reset values
+  assign inv_ahead = (u_dut.room_q == {1'b0, u_dut.rdptr_q} - 33'd16 &&
+                      u_dut.room_wrap_q == u_dut.rdptr_q - 32'd16 + size_q &&
+                      (u_dut.next_addr_q == base_q + AxiAddrW'(u_dut.next_off_q) ||
+                       u_dut.aw_pending_q || u_dut.off_moved_q)) ||
+                     (u_dut.room_q == '0 && u_dut.room_wrap_q == '0 && u_dut.rdptr_q == '0 &&
+                      u_dut.next_off_q == '0 && u_dut.next_addr_q == '0 &&
+                      u_dut.space_cap_q == '0);
+
   // PROOF FORM
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -625,6 +635,7 @@ module fv_trace
       p_inv_data : assert (inv_data);
       p_inv_beats : assert (inv_beats);
       p_inv_errors : assert (inv_errors);
+      p_inv_ahead : assert (inv_ahead);
     end
   end
 `endif
@@ -653,6 +664,7 @@ module fv_trace
   `GZ_ASSERT(a_inv_data, inv_data)
   `GZ_ASSERT(a_inv_beats, inv_beats)
   `GZ_ASSERT(a_inv_errors, inv_errors)
+  `GZ_ASSERT(a_inv_ahead, inv_ahead)
   `GZ_COVER(c_four_out, aw_outstanding_q == 4'(Ids))
   `GZ_COVER(c_error_then_resume, $fell(blocked_q))
   `GZ_COVER(c_wrap, advance && wrptr == '0)
