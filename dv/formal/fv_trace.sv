@@ -6,7 +6,8 @@ module fv_trace
     parameter int unsigned MaxBurst   = 16,
     parameter int unsigned BufDepth   = 16,
     parameter int unsigned IssueBeats = 8,
-    parameter int unsigned FlushWait  = 8
+    parameter int unsigned FlushWait  = 8,
+    parameter bit          ReadJumps  = 1'b1
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -48,17 +49,21 @@ module fv_trace
   logic       [        31:0] wrptr;
 
   // SOFTWARE
-  // Base, size and watermark are taken in reset and then held; the read pointer
-  // is zero while the writer is disabled and advances only over unread records.
+  // Base, size and watermark are taken in reset and then held. The read pointer
+  // is zero while the writer is disabled. It advances over unread records, or
+  // jumps to any aligned offset in the buffer, as a register write allows. The
+  // bounded run leaves the jumps out, because they make it four times as slow.
   // The writer may be enabled at any time, with or without the error set.
   logic       [AxiAddrW-1:0] base_q;
   logic       [        31:0] size_q;
   logic       [        31:0] wmark_q;
   logic                      enable_q;
   logic       [        31:0] rdptr_q;
+  logic       [        31:0] rdptr_jump;
   logic                      enable_toggle;
 
   assign enable_toggle = &free_i[13:10];
+  assign rdptr_jump = {16'd0, free_i[60:49], 4'h0};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -78,6 +83,10 @@ module fv_trace
       end
       if (!enable_q) begin
         rdptr_q <= '0;
+      end else if (ReadJumps && free_i[15]) begin
+        if (rdptr_jump < size_q) begin
+          rdptr_q <= rdptr_jump;
+        end
       end else if (free_i[14] && rdptr_q != wrptr) begin
         rdptr_q <= (rdptr_q + BeatBytes == size_q) ? '0 : rdptr_q + BeatBytes;
       end
@@ -267,6 +276,9 @@ module fv_trace
   logic [   Ids-1:0]       sh_valid_d;
   logic                    restarted_q;  // enabled, no burst issued since
   logic                    restarted_busy_q;  // and a burst was in flight at the enable
+  logic [      31:0]       rdptr_prev_q;  // read pointer in the cycle of the issue
+  logic [      32:0]       free_raw;
+  logic [      32:0]       free_bytes;  // bytes from the new burst up to rdptr - 16
 
   assign new_burst = awvalid && !awvalid_prev_q;
   assign head_ok = sh_valid_q[head_q] && sh_answered_q[head_q] && sh_okay_q[head_q] && !poison_q;
@@ -279,6 +291,8 @@ module fv_trace
   assign aw_offset = 32'(AxiAddrW'(awaddr - base_q));
   assign aw_page_end = {1'b0, awaddr[11:0]} + {1'b0, awlen, 4'h0} + 13'd16;
   assign aw_end = aw_offset + {20'd0, awlen, 4'h0} + 32'd16;
+  assign free_raw = 33'(rdptr_prev_q) + 33'(size_q) - 33'd16 - 33'(aw_offset);
+  assign free_bytes = (free_raw >= 33'(size_q)) ? free_raw - 33'(size_q) : free_raw;
 
   always_comb begin
     sh_valid_d = sh_valid_q;
@@ -312,8 +326,10 @@ module fv_trace
       unblock_prev_q   <= 1'b0;
       restarted_q      <= 1'b0;
       restarted_busy_q <= 1'b0;
+      rdptr_prev_q     <= '0;
     end else begin
       awvalid_prev_q <= awvalid;
+      rdptr_prev_q   <= rdptr_q;
       wrptr_prev_q   <= wrptr;
       enable_prev_q  <= enable_q;
       restart_prev_q <= enable_q && !enable_prev_q && idle;
@@ -588,6 +604,7 @@ module fv_trace
       r_restart_busy : cover (enable_q && !enable_prev_q && error && aw_outstanding_q != '0);
       r_new_lap_busy : cover (new_burst && restarted_busy_q);
       r_clear_race : cover (err_clr && b_fire && bresp[1]);
+      r_space_full : cover (new_burst && 33'({awlen, 4'h0}) + 33'd16 == free_bytes);
     end
   end
 `endif
@@ -601,6 +618,7 @@ module fv_trace
       p_aw_len : assert (!awvalid || awlen < 8'(MaxBurst));
       p_aw_id_in_turn : assert (!new_burst || awid == next_id_q);
       p_aw_id_free : assert (!new_burst || !sh_valid_q[awid]);
+      p_aw_space : assert (!new_burst || 33'({awlen, 4'h0}) + 33'd16 <= free_bytes);
 
       // write data against the AW lengths
       p_w_after_aw : assert (!w_fire || wq_count_q != '0);
@@ -645,6 +663,7 @@ module fv_trace
   `GZ_ASSERT(a_aw_4k, awvalid |-> 13'(awaddr[11:0]) + 13'({awlen, 4'h0}) + 13'd16 <= 13'd4096)
   `GZ_ASSERT(a_aw_buffer_end, awvalid |-> aw_offset + 32'({awlen, 4'h0}) + 32'd16 <= size_q)
   `GZ_ASSERT(a_aw_id_in_turn, $rose(awvalid) |-> awid == next_id_q)
+  `GZ_ASSERT(a_aw_space, $rose(awvalid) |-> 33'({awlen, 4'h0}) + 33'd16 <= free_bytes)
   `GZ_ASSERT(a_w_after_aw, wvalid && wready |-> wq_count_q != '0)
   `GZ_ASSERT(a_w_last, wvalid && wready |-> wlast == (w_sent_q + 5'd1 == wq_beats_q[wq_rd_q]))
   `GZ_ASSERT(a_w_idle, idle |-> wq_count_q == '0 && w_sent_q == '0)
