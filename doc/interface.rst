@@ -995,7 +995,9 @@ restart.
 Bursts use the IDs 0 to 3 in turn, so responses may return out of order.
 A burst is issued once 8 records wait, or the oldest waiting record has
 waited 8 cycles, or the burst reaches a 4 KB boundary, the buffer end or the
-free space.
+free space. No burst is issued in the cycle in which a ``TRACE_RDPTR`` write
+takes effect or in the cycle after it, because the free space is worked out a
+cycle ahead of the issue.
 
 Writing 1 to ``TRACE_CTRL.enable`` while it reads 0 starts the buffer over
 once every burst in flight has responded. Until then ``TRACE_WRPTR`` keeps its
