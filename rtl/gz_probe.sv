@@ -164,7 +164,9 @@ module gz_probe
   // The counter enables are registered first, so the counters trail the bus by a cycle.
   logic count_taken_q;
   logic count_missed_q;
-  logic [TsW-1:0] timestamp_q;
+  logic [TsW/2-1:0] stamp_low_q;
+  logic [TsW/2-1:0] stamp_high_q;
+  logic stamp_carry_q;  // low half wraps at the next edge
   logic [TsW-1:0] samples_q;
   logic [TsW-1:0] unarmed_q;
 
@@ -172,13 +174,23 @@ module gz_probe
     if (!rst_ni) begin
       count_taken_q <= 1'b0;
       count_missed_q <= 1'b0;
-      timestamp_q <= '0;
+      stamp_low_q <= '0;
+      stamp_high_q <= '0;
+      stamp_carry_q <= 1'b0;
       samples_q <= '0;
       unarmed_q <= '0;
     end else begin
       count_taken_q <= take;
       count_missed_q <= dbg_valid_i && !armed_i;
-      timestamp_q <= timestamp_q + 1'b1;
+
+      // The timestamp counts in two halves. The carry into the upper half is
+      // decided a cycle early, so no 64-bit carry chain lies in one cycle.
+      stamp_low_q <= stamp_low_q + 1'b1;
+      stamp_carry_q <= stamp_low_q == {{(TsW / 2 - 1) {1'b1}}, 1'b0};
+      if (stamp_carry_q) begin
+        stamp_high_q <= stamp_high_q + 1'b1;
+      end
+
       if (clear_i) begin
         samples_q <= '0;
         unarmed_q <= '0;
@@ -193,7 +205,7 @@ module gz_probe
     end
   end
 
-  assign timestamp_o = timestamp_q;
+  assign timestamp_o = {stamp_high_q, stamp_low_q};
   assign stat_o.samples = samples_q;
   assign stat_o.unarmed = unarmed_q;
   assign idle_o = !(s0_valid_q || slot_o.valid || flush_req || count_taken_q);
@@ -206,5 +218,7 @@ module gz_probe
   `GZ_ASSERT(a_first_not_same, slot_o.valid && slot_o.first |-> !slot_o.same_prev)
   `GZ_ASSERT(a_flush_one, flush_req |=> !flush_req)
   `GZ_ASSERT_KNOWN_IF(a_slot_known, slot_o, slot_o.valid)
+  `GZ_ASSERT(a_stamp_step, $past(rst_ni) |-> timestamp_o == TsW'($past(timestamp_o) + 1'b1))
+  `GZ_ASSERT(a_stamp_carry, stamp_carry_q == (&stamp_low_q))
 
 endmodule
