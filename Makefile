@@ -38,7 +38,7 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test elab synth versions clean coverage formal mutants
+.PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 
 ci: lint test elab coverage formal mutants
 
@@ -89,12 +89,22 @@ elab:
 synth:
 	$(SYNTH)
 
+# PLACE AND ROUTE
+# Every stage is redone from the synthesis netlist, and the old run is removed
+# first so that the check reads only this run's reports.
+pnr: synth
+	rm -rf $(PNR_RESULTS) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_OBJECTS)
+	$(PNR_FLOW)
+	$(PYTHON) scripts/check_pnr.py --results $(PNR_RESULTS) --reports $(PNR_REPORTS) \
+	  --logs $(PNR_LOGS) --top $(TOP)
+
 versions:
 	@verilator --version
 	@slang --version
 	@$(PYTHON) --version
 	@$(SYNTH_VERSION)
 	@$(SIM_VERSION)
+	@$(PNR_VERSION)
 
 clean:
 	rm -rf $(BUILD)
