@@ -38,11 +38,16 @@ export MACRO_PLACE_HALO = 2 2
 # Times are in ps.
 export HOLD_SLACK_MARGIN = 20
 
-# HOOKS
+# MACRO PINS
+export POST_MACRO_PLACE_TCL = $(GZ_ROOT)/syn/align_macro_pins.tcl
+
+# RESET TIMING
 # The synchronized reset reaches some 16,400 asynchronous clears and is first
 # buffered by repair_design after global placement. Until then only data pins
 # are timed, so that the unbuffered net does not steer sizing and placement.
 export PRE_FLOORPLAN_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
+
+# SIGN-OFF REPORT
 export POST_FINAL_REPORT_TCL = $(GZ_ROOT)/syn/signoff.tcl
