@@ -32,7 +32,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+# A halo of 4 um leaves rows between the macros. With 2 um no row lay near
+# the loads of the nets into 384 macro pins (wmask_in of the key tables), which
+# then stayed on one driver, 0.8 to 2.6 ns late.
+export MACRO_PLACE_HALO = 4 4
 
 # TIMING REPAIR
 # Times are in ps.
@@ -41,11 +44,13 @@ export HOLD_SLACK_MARGIN = 20
 # MACRO PINS
 export POST_MACRO_PLACE_TCL = $(GZ_ROOT)/syn/align_macro_pins.tcl
 
-# RESET TIMING
+# FANOUT AND RESET TIMING
+# The floorplan sets a fanout limit of 32, which the later steps keep, so that
+# repair_design builds trees for nets with many loads.
 # The synchronized reset reaches some 16,400 asynchronous clears and is first
 # buffered by repair_design after global placement. Until then only data pins
 # are timed, so that the unbuffered net does not steer sizing and placement.
-export PRE_FLOORPLAN_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
+export PRE_FLOORPLAN_TCL = $(GZ_ROOT)/syn/floorplan_rules.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
 
