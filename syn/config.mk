@@ -50,7 +50,10 @@ export POST_MACRO_PLACE_TCL = $(GZ_ROOT)/syn/align_macro_pins.tcl
 # The synchronized reset reaches some 16,400 asynchronous clears and is first
 # buffered by repair_design after global placement. Until then only data pins
 # are timed, so that the unbuffered net does not steer sizing and placement.
+# The floorplan turns recovery and removal checks on again before it writes its
+# constraints, because write_sdc carries the setting into every later step.
 export PRE_FLOORPLAN_TCL = $(GZ_ROOT)/syn/floorplan_rules.tcl
+export POST_FLOORPLAN_TCL = $(GZ_ROOT)/syn/reset_pins_timed.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
 

@@ -74,7 +74,10 @@ puts $report "unrouted_nets $open"
 puts $report "design_is_routed [design_is_routed]"
 
 # TIMING
+# The reset pins are timed here whatever an earlier step set.
+set ::sta_recovery_removal_checks_enabled 1
 puts $report "\[timing\]"
+puts $report "recovery_removal_checks $::sta_recovery_removal_checks_enabled"
 foreach corner $::env(CORNERS) {
   puts $report [format "%s setup_worst_slack_ps %.2f" $corner [worst_slack -max -corner $corner]]
   puts $report [format "%s setup_tns_ps %.2f" $corner \
