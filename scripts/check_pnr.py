@@ -49,6 +49,8 @@ def read_signoff(path):
             sections[current][words[0]] = number(words[1], where)
         elif current == "routing" and len(words) == 2 and words[0] in ROUTING_KEYS:
             sections[current][words[0]] = number(words[1], where)
+        elif current == "timing" and len(words) == 2 and words[0] == "recovery_removal_checks":
+            sections[current][words[0]] = number(words[1], where)
         elif current == "timing" and len(words) == 3 and words[1] in TIMING_KEYS:
             sections[current][(words[0], words[1])] = number(words[2], where)
         else:
@@ -66,6 +68,8 @@ def read_signoff(path):
         for key in TIMING_KEYS:
             if (corner, key) not in sections["timing"]:
                 raise CheckError(f"{path}: [timing] has no {key} for corner {corner}")
+    if sections["timing"].get("recovery_removal_checks") != 1:
+        raise CheckError(f"{path}: recovery and removal checks were not on")
     if "end" not in sections:
         raise CheckError(f"{path}: the report is cut short (no [end])")
     return sections
