@@ -104,7 +104,6 @@ versions:
 	@$(PYTHON) --version
 	@$(SYNTH_VERSION)
 	@$(SIM_VERSION)
-	@$(PNR_VERSION)
 
 clean:
 	rm -rf $(BUILD)
