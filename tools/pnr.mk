@@ -16,5 +16,3 @@ PNR_RESULTS = $(PNR_WORK)/results/asap7/$(TOP)/$(PNR_VARIANT)
 PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(TOP)/$(PNR_VARIANT)
 PNR_LOGS = $(PNR_WORK)/logs/asap7/$(TOP)/$(PNR_VARIANT)
 PNR_OBJECTS = $(PNR_WORK)/objects/asap7/$(TOP)/$(PNR_VARIANT)
-
-PNR_VERSION = laypnr -version
