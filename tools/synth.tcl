@@ -58,6 +58,9 @@ if {[info exists opt(threads)]} {
 }
 
 # DESIGN
+# Registers keep the polarity of the source and the inner stages are written,
+# both for the equivalence check of the netlist.
+set_design_rules -same_polarity
 lassign [read_filelist $opt(filelist)] includes files
 set rtl_options [list -top $opt(top)]
 foreach dir $includes {
@@ -66,8 +69,8 @@ foreach dir $includes {
 read_rtl {*}$rtl_options {*}$files
 read_sdc $opt(sdc)
 
-synthesize
 file mkdir $opt(out)
+synthesize -stages $opt(out)/stages
 write_netlist $opt(out)/$opt(top).v
 
 # REPORTS
