@@ -19,9 +19,14 @@ module tb_top;
   localparam int unsigned SigBits = 44;
 `endif
 
+  // A netlist (GZ_NETLIST) has no parameters and keeps the default width.
+`ifdef GZ_NETLIST
+  gz_ela dut (
+`else
   gz_ela #(
       .SigBits(SigBits)
   ) dut (
+`endif
       .clk_i          (clk),
       .rst_ni         (bus.rst_n),
       .dbg_data_i     (bus.dbg_data),
