@@ -27,3 +27,5 @@ SYNTH = tools/synth.sh $(BUILD)/synth \
 export GZ_SIM_BUILD = poppy elab -f {filelist} --top {top}
 export GZ_SIM_RUN = poppy sim -f {filelist} --top {top} --seed {seed}
 export GZ_SIM_RANDOM = --two-state=random:{seed} --two-state-module {module}
+
+include tools/netlist.mk

@@ -1,0 +1,20 @@
+# NETLIST CHECKS
+# Release checks, outside make ci. The Makefile gives the netlist paths.
+
+# EQUIVALENCE
+# The stages of synthesis guide the proof of the routed netlist too, so both
+# netlists must come from the same synthesis run.
+EQUIV_ARGS = \
+  top=$(TOP) \
+  filelist=$(RTL_F) \
+  libs="$(SLOW_LIBS)" \
+  macro_libs="$(MACRO_LIBS)" \
+  stages=$(BUILD)/synth/stages \
+  threads=2 \
+  budget=3600
+EQUIV_SYNTH = tools/equiv.sh $(BUILD)/equiv/synth netlist=$(SYNTH_NETLIST) $(EQUIV_ARGS)
+EQUIV_ROUTED = tools/equiv.sh $(BUILD)/equiv/routed netlist=$(ROUTED_NETLIST) $(EQUIV_ARGS)
+
+# GATE-LEVEL SIMULATION
+# Four states from unknown register values, with the cells' timing off.
+export GZ_GATE_SIM = poppy sim -nospecify -f {filelist} --top {top} --seed {seed}
