@@ -39,6 +39,7 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth versions clean coverage formal mutants
+.PHONY: gatesim equiv equiv-synth equiv-routed
 
 ci: lint test elab coverage formal mutants
 
@@ -88,6 +89,26 @@ elab:
 # SYNTHESIS
 synth:
 	$(SYNTH)
+
+# NETLIST CHECKS
+# Release checks of the netlists, not part of make ci. Both read the netlist
+# of make synth; ROUTED_NETLIST names the netlist of the router.
+SYNTH_NETLIST := $(BUILD)/synth/$(TOP).v
+ROUTED_NETLIST ?= $(BUILD)/pnr/$(TOP).v
+CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+gatesim:
+	$(PYTHON) scripts/gatesim.py --netlist $(SYNTH_NETLIST) --cells "$(CELL_MODELS)" \
+	  --out $(BUILD)/gatesim
+
+equiv: equiv-synth equiv-routed
+
+equiv-synth:
+	$(EQUIV_SYNTH)
+
+equiv-routed:
+	$(EQUIV_ROUTED)
 
 versions:
 	@verilator --version
