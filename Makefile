@@ -91,10 +91,11 @@ synth:
 	$(SYNTH)
 
 # NETLIST CHECKS
-# Release checks of the netlists, not part of make ci. Both read the netlist
-# of make synth; ROUTED_NETLIST names the netlist of the router.
+# Release checks of the netlists, not part of make ci. They read the netlist
+# and stages of make synth. ROUTED_NETLIST names the router's final netlist,
+# which must come from the same synthesis run.
 SYNTH_NETLIST := $(BUILD)/synth/$(TOP).v
-ROUTED_NETLIST ?= $(BUILD)/pnr/$(TOP).v
+ROUTED_NETLIST ?= $(BUILD)/pnr/results/asap7/$(TOP)/base/6_final.v
 CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
