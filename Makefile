@@ -39,6 +39,7 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
+.PHONY: gatesim equiv equiv-synth equiv-routed
 
 ci: lint test elab coverage formal mutants
 
@@ -97,6 +98,27 @@ pnr: synth
 	$(PNR_FLOW)
 	$(PYTHON) scripts/check_pnr.py --results $(PNR_RESULTS) --reports $(PNR_REPORTS) \
 	  --logs $(PNR_LOGS) --top $(TOP)
+
+# NETLIST CHECKS
+# Release checks of the netlists, not part of make ci. They read the netlist
+# and stages of make synth. ROUTED_NETLIST names the router's final netlist,
+# which must come from the same synthesis run.
+SYNTH_NETLIST := $(BUILD)/synth/$(TOP).v
+ROUTED_NETLIST ?= $(BUILD)/pnr/results/asap7/$(TOP)/base/6_final.v
+CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+gatesim:
+	$(PYTHON) scripts/gatesim.py --netlist $(SYNTH_NETLIST) --cells "$(CELL_MODELS)" \
+	  --out $(BUILD)/gatesim
+
+equiv: equiv-synth equiv-routed
+
+equiv-synth:
+	$(EQUIV_SYNTH)
+
+equiv-routed:
+	$(EQUIV_ROUTED)
 
 versions:
 	@verilator --version

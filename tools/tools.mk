@@ -29,3 +29,4 @@ export GZ_SIM_RUN = poppy sim -f {filelist} --top {top} --seed {seed}
 export GZ_SIM_RANDOM = --two-state=random:{seed} --two-state-module {module}
 
 include tools/pnr.mk
+include tools/netlist.mk
