@@ -175,3 +175,73 @@ name with ``_sim`` added.
      - For the idle detector and compressor a run also ends where the idle
        match changes; the transition recorder keeps runs on state IDs.
      - ``top_txn_ovf_idle``
+
+Changes for timing closure
+--------------------------
+
+Closing 320 MHz after layout moved logic across registers in several units.
+We list each change with what it does at the ports and the check that was run
+on it. These changes were checked by their designers and by the tests named
+here. They did not get a review by reviewers outside the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 20 36
+
+   * - #
+     - Change
+     - Seen at the ports
+     - Checked by
+   * - T1
+     - The matcher engine's main context issues from its own step readiness,
+       and the collision search (now ``gz_match_coll``) only gates its
+       position, step and queue registers at the end.
+     - no change
+     - an equivalence proof of the old engine against the new engine with
+       ``gz_match_coll``, registers matched by name, count RAM replaced by one
+       model in both; ``match_*``, ``top_txn_*``
+   * - T2
+     - The engine's count operations wait in a four-slot shift queue whose
+       head is a register, and the forwarding match of the next head is
+       registered a cycle ahead.
+     - no change
+     - old and new engine side by side on random inputs, every output
+       compared each cycle; ``a_op_fwd``; ``match_*``, ``top_txn_*``
+   * - T3
+     - The dictionary's valid bits are set one cycle after the insert, from
+       a registered way decode. Lookups add the pending insert back and the
+       read port takes a valid bit one cycle after its RAM read.
+     - no change
+     - old and new dictionary side by side on random inputs, every output
+       compared each cycle; ``dict_unit_*``, ``top_fill_*``,
+       ``top_chatter_10k``
+   * - T4
+     - The token ring's and the directory's ring checks split positions at
+       the 4,096-token ring size, so no 32-bit subtraction waits for the tail.
+       The transition key store registers its stage-7 patch compares and its
+       read-forward compare a cycle early.
+     - no change
+     - an equivalence proof of each changed module against its previous
+       version, all outputs and RAM pins compared; ``match_*``,
+       ``trans_unit_*``, ``top_txn_*``, ``top_sweep_*``
+   * - T5
+     - ``TRACE_STATUS.full`` is registered in the register file, and the APB
+       address is registered in the setup phase.
+     - ``TRACE_STATUS.full`` reads its value of the cycle before the access
+       phase
+     - ``regs_unit`` (both rules), ``top_trace_*``
+   * - T6
+     - The trace writer registers its free-space, buffer-end and 4 KB bounds
+       and the next burst address a cycle ahead of an issue, and registers the
+       AXI write address.
+     - no burst in the cycle in which a ``TRACE_RDPTR`` write takes effect or
+       in the cycle after
+     - the trace writer's proofs (``p_aw_space`` is new: no burst reaches the
+       16 bytes before the read pointer, with software that may move the
+       pointer to any aligned offset); ``trace_unit_*``, ``top_trace_*``
+   * - T7
+     - The 64-bit timestamp counts in two halves with the carry into the
+       upper half decided a cycle early.
+     - no change
+     - ``a_stamp_step`` and ``a_stamp_carry`` in every test; the carry into
+       the upper half is not reached in simulation
