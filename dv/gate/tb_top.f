@@ -2,6 +2,7 @@
 +define+GZ_NETLIST
 -f dv/gate/macros.f
 dv/tb/gz_bus_if.sv
+dv/tb/gz_regmap_pkg.sv
 dv/tb/gz_model_pkg.sv
 dv/tb/gz_axi_pkg.sv
 dv/tb/gz_trace_check_pkg.sv
