@@ -57,5 +57,8 @@ export POST_FLOORPLAN_TCL = $(GZ_ROOT)/syn/reset_pins_timed.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
 
+# ROUTING
+export POST_DETAIL_ROUTE_TCL = $(GZ_ROOT)/syn/route_again.tcl
+
 # SIGN-OFF REPORT
 export POST_FINAL_REPORT_TCL = $(GZ_ROOT)/syn/signoff.tcl
