@@ -247,9 +247,9 @@ point never hit, on a test that wrote no data, or when a source changed
 during the run. ``dv/coverage/exclusions.txt`` lists what is left out, each
 with its reason. Only the macro simulation models are excluded.
 
-The last ``make coverage`` ran 94 Verilator tests in about three minutes and
-measured 98.8% of lines (2,866 of 2,900) and 98.0% of branches (813 of
-830). The files below 95% in either measure:
+The last ``make coverage`` (inside ``make ci``) took about three minutes and
+measured 99.3% of lines (3,017 of 3,038) and 98.4% of branches (854 of
+868). The files below 95% in either measure:
 
 .. list-table::
    :header-rows: 1
@@ -259,14 +259,13 @@ measured 98.8% of lines (2,866 of 2,900) and 98.0% of branches (813 of
      - Branches
      - What is missed
    * - ``gz_sweep.sv``
-     - 80.2%
-     - 88.2%
-     - no test sweeps the directory table, so directory and chunk records
-       are never written. The branches that end in ``return`` in the two
-       functions (port owner, next index) show no hits, although the
-       functions' entry counts exceed their other branches by about 260,000
-       and 8, so Verilator appears to count such a branch after its return;
-       they are left in as misses
+     - 91.9%
+     - 94.1%
+     - nine lines and two branches. The branches that end in ``return`` in
+       the two functions (port owner, next index) show no hits, although the
+       functions' entry counts exceed their other branches, so Verilator
+       appears to count such a branch after its return; they are left in as
+       misses
    * - ``gz_regs.sv``
      - 100%
      - 84.6%
@@ -283,6 +282,9 @@ measured 98.8% of lines (2,866 of 2,900) and 98.0% of branches (813 of
      - 66.7%
      - none
      - four lines of the hash functions
+
+``gz_probe.sv`` misses the increment of the timestamp's upper half, which
+needs 2^32 cycles, and ``gz_match_coll.sv`` two lines.
 
 Every cover point is hit. ``c_state_sat`` in ``gz_dict_run.sv`` is hit only by
 ``dict_unit_state_sat``, whose count is preset through the RAM model, because
