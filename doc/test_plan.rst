@@ -479,7 +479,10 @@ Latest run
 ``python3 scripts/mutants.py run --units
 common,comp,sweep,match,dict,trace,trans,top,regs --record`` ran every row
 on the working tree that holds these tests and passed. Every named test
-passed without a fault.
+passed without a fault. The mutant step of the last ``make ci`` ran after the
+dictionary, matcher engine and register file were split and several paths were
+retimed. It followed each row to its line, in the new files where the line
+moved, and gave the same results.
 
 .. list-table::
    :header-rows: 1
