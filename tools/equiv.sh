@@ -70,10 +70,13 @@ kinds=$(grep -Eo '^(x|z|undriven|init|latch|full_case|parallel_case|case_equalit
 echo "reference findings:${kinds:- none}"
 
 # JOB
-# One clock, free registers. The control rule is off: every asynchronous
-# reset flop of ASAP7 stores the complement of its data, so the reset
-# synchronizer finds no partner of the same polarity in the RTL. controls: plain
-# still requires clocks through buffers alone and clears from one synchronizer.
+# One clock, free registers. Mode replace lets each power-up of the netlist act
+# as one of the RTL. Mode reset is not used: with the reset held four cycles it
+# reported a difference on a synthesized netlist that mode replace proves.
+# The control rule is off. With it on, the proof ends as control-hazard at the
+# reset synchronizer, which we take to come from the ASAP7 reset flop storing
+# the complement of its data. controls: plain still requires clocks through
+# buffers alone and clears from one synchronizer.
 quote_list() {
   local first=1
   printf '['
