@@ -71,8 +71,8 @@ echo "reference findings:${kinds:- none}"
 
 # JOB
 # One clock, free registers. Mode replace lets each power-up of the netlist act
-# as one of the RTL. Mode reset is not used: with the reset held four cycles it
-# reported a difference on a synthesized netlist that mode replace proves.
+# as one of the RTL. Modes reset and settled are not used: they reported a
+# difference on a synthesized netlist that mode replace proves.
 # The control rule is off. With it on, the proof ends as control-hazard at the
 # reset synchronizer, which we take to come from the ASAP7 reset flop storing
 # the complement of its data. controls: plain still requires clocks through

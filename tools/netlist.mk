@@ -2,8 +2,8 @@
 # Release checks, outside make ci. The Makefile gives the netlist paths.
 
 # EQUIVALENCE
-# The stages of synthesis guide the proof of the routed netlist too, so both
-# netlists must come from the same synthesis run.
+# The stages of synthesis are hints for the routed netlist too. They serve
+# only where the router started from the same synthesis run.
 EQUIV_ARGS = \
   top=$(TOP) \
   filelist=$(RTL_F) \
