@@ -92,8 +92,8 @@ synth:
 
 # NETLIST CHECKS
 # Release checks of the netlists, not part of make ci. They read the netlist
-# and stages of make synth. ROUTED_NETLIST names the router's final netlist,
-# which must come from the same synthesis run.
+# and stages of make synth. ROUTED_NETLIST names the router's final netlist;
+# the stages help its proof only if it was made from the same synthesis run.
 SYNTH_NETLIST := $(BUILD)/synth/$(TOP).v
 ROUTED_NETLIST ?= $(BUILD)/pnr/results/asap7/$(TOP)/base/6_final.v
 CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
