@@ -502,3 +502,26 @@ moved, and gave the same results.
 Every unit with rows (common, comp, sweep, match, dict, trace, trans, top and
 regs) now has each row killed, proved equivalent, waived or gone, so each
 can join ``MUTANT_UNITS``.
+
+Netlist checks
+--------------
+
+The netlist checks belong to a release and run outside ``make ci``.
+
+- ``make gatesim`` runs the synthesized netlist with the ASAP7 cell models,
+  four-state and from unknown register values, in the simulator. It runs the
+  top-level tests ``txn_back_to_back`` and ``txn_gap`` with their own checks
+  (``dv/gate/tests.txt``), and ``gate_reset_x``: the reset is held for four
+  cycles, then ``trig_o``, ``irq_o``, ``pready_o``, ``pslverr_o``,
+  ``m_axi_awvalid_o``, ``m_axi_wvalid_o`` and ``m_axi_bready_o`` must be known
+  in each of the 16 cycles after its release. Cell timing is off, and the
+  cell models are those of the typical corner.
+- ``make equiv`` proves the synthesized netlist (``equiv-synth``) and the
+  routed netlist of ``make pnr`` (``equiv-routed``) equal to the RTL, with the
+  SRAM macros compared at their pins. Only a proof passes. Glitches on the
+  reset tree are not checked.
+
+A planted fault (one inverter on ``prdata_o[0]`` replaced by a buffer, in a
+copy of the netlist) failed both the equivalence check and ``gate_txn_gap``.
+A copy of the reset test that never drives ``rst_ni`` failed with 96 unknown
+outputs.
