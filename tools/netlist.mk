@@ -10,7 +10,7 @@ EQUIV_ARGS = \
   libs="$(SLOW_LIBS)" \
   macro_libs="$(MACRO_LIBS)" \
   stages=$(BUILD)/synth/stages \
-  threads=2 \
+  threads=$(JOBS) \
   budget=3600
 EQUIV_SYNTH = tools/equiv.sh $(BUILD)/equiv/synth netlist=$(SYNTH_NETLIST) $(EQUIV_ARGS)
 EQUIV_ROUTED = tools/equiv.sh $(BUILD)/equiv/routed netlist=$(ROUTED_NETLIST) $(EQUIV_ARGS)
