@@ -108,8 +108,11 @@ ROUTED_NETLIST ?= $(BUILD)/pnr/results/asap7/$(TOP)/base/6_final.v
 CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
+# GATE_NETLIST=$(ROUTED_NETLIST) runs the same tests on the routed netlist.
+GATE_NETLIST ?= $(SYNTH_NETLIST)
+
 gatesim:
-	$(PYTHON) scripts/gatesim.py --netlist $(SYNTH_NETLIST) --cells "$(CELL_MODELS)" \
+	$(PYTHON) scripts/gatesim.py --netlist $(GATE_NETLIST) --cells "$(CELL_MODELS)" \
 	  --out $(BUILD)/gatesim
 
 equiv: equiv-synth equiv-routed
