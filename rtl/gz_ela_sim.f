@@ -1,9 +1,2 @@
 -f rtl/gz_ela.f
-
-// MACRO MODELS
-rtl/macros/fakeram7_128x64.sv
-rtl/macros/fakeram7_2048x39.sv
-rtl/macros/fakeram_256x128.sv
-rtl/macros/fakeram_256x64.sv
-rtl/macros/fakeregfile_128x64.sv
-rtl/macros/fakeregfile_64x64.sv
+-f rtl/gz_macros_sim.f

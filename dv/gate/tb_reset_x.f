@@ -1,2 +1,2 @@
--f dv/gate/macros.f
+-f rtl/gz_macros_sim.f
 dv/gate/tb_reset_x.sv

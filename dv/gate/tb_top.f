@@ -1,12 +1,4 @@
 // Top-level testbench around a netlist of gz_ela, which the runner adds
 +define+GZ_NETLIST
--f dv/gate/macros.f
-dv/tb/gz_bus_if.sv
-dv/tb/gz_regmap_pkg.sv
-dv/tb/gz_model_pkg.sv
-dv/tb/gz_axi_pkg.sv
-dv/tb/gz_trace_check_pkg.sv
-dv/tb/gz_env_pkg.sv
-+incdir+dv/tests
-dv/tests/gz_tests_pkg.sv
-dv/tb/tb_top.sv
+-f rtl/gz_macros_sim.f
+-f dv/tb/tb_env.f

@@ -8,12 +8,7 @@ rtl/common/gz_dleft_choose.sv
 rtl/common/gz_fifo.sv
 rtl/common/gz_ram_1p.sv
 rtl/common/gz_rf_1r1w.sv
-rtl/macros/fakeram7_128x64.sv
-rtl/macros/fakeram7_2048x39.sv
-rtl/macros/fakeram_256x128.sv
-rtl/macros/fakeram_256x64.sv
-rtl/macros/fakeregfile_128x64.sv
-rtl/macros/fakeregfile_64x64.sv
+-f rtl/gz_macros_sim.f
 rtl/gz_match_ring.sv
 rtl/gz_match_pool.sv
 rtl/gz_match_dir.sv
