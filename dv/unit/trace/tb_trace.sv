@@ -301,6 +301,23 @@ module tb_trace;
   string test_name;
   int seed;
 
+  // The records after a restart fill the image from offset zero in order, up to
+  // the write pointer. Returns the number of beats below the pointer.
+  function automatic int check_image_from_zero();
+    int new_beats;
+    new_beats = int'(wrptr) / 16;
+    if (new_beats == 0) fail("no record written after the restart");
+    for (int beat = 0; beat < new_beats; beat++) begin
+      if (!image.exists(16 * beat)) begin
+        fail($sformatf("offset %0h never written", 16 * beat));
+      end else if (image[16*beat][31:0] !== 32'(events_sent - new_beats + beat)) begin
+        fail($sformatf("offset %0h holds event %0d, expected %0d", 16 * beat,
+                       image[16*beat][31:0], events_sent - new_beats + beat));
+      end
+    end
+    return new_beats;
+  endfunction
+
   task automatic test_alternate();
     longint start_cycle;
     events_left = EventRecords;
@@ -374,17 +391,7 @@ module tb_trace;
     if (!idle) fail("writer not idle after the clear");
     if (error) fail("error set after the clear");
 
-    // image from offset zero
-    new_beats = int'(wrptr) / 16;
-    if (new_beats == 0) fail("no record written after the restart");
-    for (int beat = 0; beat < new_beats; beat++) begin
-      if (!image.exists(16 * beat)) begin
-        fail($sformatf("offset %0h never written", 16 * beat));
-      end else if (image[16*beat][31:0] !== 32'(events_sent - new_beats + beat)) begin
-        fail($sformatf("offset %0h holds event %0d, expected %0d", 16 * beat,
-                       image[16*beat][31:0], events_sent - new_beats + beat));
-      end
-    end
+    new_beats = check_image_from_zero();
     if (okay_beats - okay_before != new_beats) begin
       fail($sformatf("%0d beats answered OKAY after the restart, pointer covers %0d",
                      okay_beats - okay_before, new_beats));
@@ -427,17 +434,7 @@ module tb_trace;
     repeat (20) @(posedge clk_i);
     if (!idle) fail("writer not idle after the restart");
 
-    // image from offset zero
-    new_beats = int'(wrptr) / 16;
-    if (new_beats == 0) fail("no record written after the restart");
-    for (int beat = 0; beat < new_beats; beat++) begin
-      if (!image.exists(16 * beat)) begin
-        fail($sformatf("offset %0h never written", 16 * beat));
-      end else if (image[16*beat][31:0] !== 32'(events_sent - new_beats + beat)) begin
-        fail($sformatf("offset %0h holds event %0d, expected %0d", 16 * beat,
-                       image[16*beat][31:0], events_sent - new_beats + beat));
-      end
-    end
+    new_beats = check_image_from_zero();
     if (lost != 0) fail($sformatf("%0d records lost without an error", lost));
     if (okay_old + new_beats != events_sent) begin
       fail($sformatf("%0d written before and %0d after the restart of %0d", okay_old, new_beats,
