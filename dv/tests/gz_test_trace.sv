@@ -247,6 +247,13 @@ class gz_test_trace_base extends gz_test;
     at_edge = vif.edges;
   endtask
 
+  // TRACE_ERR_CLR, with the subordinate model and the reference model told
+  task clear_error();
+    command(CmdTraceErrClr);
+    axi.note_error_cleared();
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b0);
+  endtask
+
   task read_drops(output bit [31:0] drops);
     read(RegEvtDrops, drops);
   endtask
@@ -445,9 +452,7 @@ class gz_test_trace_error_mid extends gz_test_trace_base;
             axi.old_limit - 1
             ));
     write(RegIrqStatus, 32'd1 << IrqTraceErr);
-    command(CmdTraceErrClr);
-    axi.note_error_cleared();
-    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b0);
+    clear_error();
 
     // the restart takes the address of the failed burst
     first_new = axi.old_limit;
@@ -523,9 +528,7 @@ class gz_test_trace_err_resume extends gz_test_trace_base;
     axi.release_seq(0);
     wait_error_response(error_edge);
     model.note_busy(model.tbl_busy, model.sweep_busy, 1'b1);
-    command(CmdTraceErrClr);
-    axi.note_error_cleared();
-    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b0);
+    clear_error();
 
     // old responses come back late and out of order, their data lands with them
     cycles(300);
@@ -803,9 +806,7 @@ class gz_test_reset_axi extends gz_test_trace_base;
         break;
       if (axi.stopped && !axi.error_cleared && axi.old_done()) begin
         model.note_busy(model.tbl_busy, model.sweep_busy, 1'b1);
-        command(CmdTraceErrClr);
-        axi.note_error_cleared();
-        model.note_busy(model.tbl_busy, model.sweep_busy, 1'b0);
+        clear_error();
       end
       cycles(1);
       if (++waited > 40_000) begin

@@ -31,12 +31,6 @@ class gz_test_trace_order extends gz_test_trace_base;
     tracer.start_buffer(buffer_base, buffer_size, vif.edges);
   endtask
 
-  task clear_error();
-    command(CmdTraceErrClr);
-    axi.note_error_cleared();
-    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b0);
-  endtask
-
   task expect_error_bit(bit expected, string what);
     bit [31:0] status;
     read(RegTraceStatus, status);
