@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build and run the tests listed in dv/tests/tests.txt."""
+"""Build and run the tests listed in a test table (dv/tests/tests.txt by default)."""
 
 import argparse
 import concurrent.futures
@@ -82,7 +82,7 @@ def read_tests():
     errors = []
     names = set()
     if not TESTS.exists():
-        errors.append(f"{TESTS.relative_to(ROOT)} is missing")
+        errors.append(f"{TESTS} is missing")
     for number, words in read_table(TESTS):
         where = f"tests.txt:{number}"
         if len(words) < 4:
@@ -271,7 +271,19 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per test in s")
     parser.add_argument("--list", action="store_true", help="list the selected tests and stop")
+    parser.add_argument("--tests", type=Path, help="test table, dv/tests/tests.txt by default")
+    parser.add_argument("--known", type=Path, help="known issues, known_issues.txt beside the table by default")
+    parser.add_argument("--build", type=Path, help="build folder, build/test by default")
     args = parser.parse_args()
+
+    global TESTS, KNOWN, BUILD
+    if args.tests:
+        TESTS = (ROOT / args.tests).resolve()
+        KNOWN = TESTS.parent / "known_issues.txt"
+    if args.known:
+        KNOWN = (ROOT / args.known).resolve()
+    if args.build:
+        BUILD = (ROOT / args.build).resolve()
 
     tests, errors = read_tests()
     for error in errors:
@@ -282,7 +294,7 @@ def main():
 
     known = read_known()
     for name in sorted(set(known) - {test.name for test in tests}):
-        print(f"warning: known_issues.txt names '{name}', which tests.txt does not list")
+        print(f"warning: {KNOWN.name} names '{name}', which {TESTS.name} does not list")
     if args.only:
         tests = [test for test in tests if args.only in test.name]
     if args.sim:
