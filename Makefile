@@ -11,6 +11,18 @@ PYTHON ?= python3
 
 LINT_TOPS ?= $(TOP)
 
+# GUZHENG-LAT
+LAT_TOP := gz_lat
+LAT_RTL_F := rtl/lat/gz_lat.f
+LAT_RTL_SIM_F := rtl/lat/gz_lat_sim.f
+LAT_SDC := syn/lat/gz_lat.sdc
+LAT_TESTS := dv/lat/tests/tests.txt
+LAT_MACROS := fakeregfile_64x64 fakeregfile_128x64
+LAT_MACRO_LIBS := $(foreach macro,$(LAT_MACROS),$(LIB_DIR)/$(macro).lib)
+LAT_MACRO_LEFS := $(foreach macro,$(LAT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+# Extra runner options, for example TEST_ARGS="--only table"
+TEST_ARGS ?=
+
 MACROS := \
   fakeregfile_64x64 \
   fakeregfile_128x64 \
@@ -40,8 +52,9 @@ include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 .PHONY: gatesim equiv equiv-synth equiv-routed
+.PHONY: lat-lint lat-test lat-elab lat-synth
 
-ci: lint test elab coverage formal mutants
+ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab
 
 # LINT
 lint: lint-verilator lint-slang
@@ -122,6 +135,25 @@ equiv-synth:
 
 equiv-routed:
 	$(EQUIV_ROUTED)
+
+# GUZHENG-LAT TARGETS
+lat-lint:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(LAT_RTL_SIM_F) \
+	  --top-module $(LAT_TOP) 2>&1 | tee $(BUILD)/lint/verilator_$(LAT_TOP).log
+	slang -Wextra -Werror -f rtl/lint/slang.f -f $(LAT_RTL_SIM_F) --top $(LAT_TOP) \
+	  2>&1 | tee $(BUILD)/lint/slang_$(LAT_TOP).log
+
+lat-test:
+	$(PYTHON) scripts/run_tests.py --tests $(LAT_TESTS) --build $(BUILD)/lat-test \
+	  -j $(JOBS) $(TEST_ARGS)
+
+lat-elab:
+	@mkdir -p $(BUILD)/lat-elab
+	$(LAT_ELAB) 2>&1 | tee $(BUILD)/lat-elab/elab.log
+
+lat-synth:
+	$(LAT_SYNTH)
 
 versions:
 	@verilator --version

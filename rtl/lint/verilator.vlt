@@ -4,6 +4,7 @@
 // testbenches, so any one top leaves some of them unread.
 lint_off -rule UNUSEDPARAM -file "*rtl/gz_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/gz_hash_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/lat/gz_lat_pkg.sv"
 // Assertions are disabled by rst_ni, which counts as a synchronous use of the
 // asynchronous reset; no logic uses it that way.
 lint_off -rule SYNCASYNCNET
