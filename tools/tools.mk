@@ -21,6 +21,23 @@ SYNTH = tools/synth.sh $(BUILD)/synth \
   dont_use="$(DONT_USE)" \
   threads=$(JOBS)
 
+# GUZHENG-LAT
+LAT_ELAB = gatesyn lint \
+  --top $(LAT_TOP) \
+  --rules chip \
+  --no-latches \
+  $(foreach macro,$(LAT_MACROS),--ours rtl/macros/$(macro).sv --blackbox $(macro)) \
+  -f $(LAT_RTL_F)
+
+LAT_SYNTH = tools/synth.sh $(BUILD)/lat-synth \
+  top=$(LAT_TOP) \
+  filelist=$(LAT_RTL_F) \
+  sdc=$(LAT_SDC) \
+  libs="$(SLOW_LIBS) $(LAT_MACRO_LIBS)" \
+  lefs="$(TECH_LEF) $(CELL_LEF) $(LAT_MACRO_LEFS)" \
+  dont_use="$(DONT_USE)" \
+  threads=$(JOBS)
+
 # SIMULATOR
 # Templates for scripts/run_tests.py: one build (elaboration) per testbench,
 # then one run per test.
