@@ -4,20 +4,20 @@ module gz_lat_evfifo
 #(
     localparam int unsigned CountW = $clog2(NumRec + 1)
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic [   NumRec-1:0]              wr_valid_i,     // in channel order
-    input  logic [   NumRec-1:0][   RecW-1:0] wr_data_i,
-    output logic [   CountW-1:0]              wr_drops_o,     // records of this edge that found no room
-    input  logic                              stream_en_i,
-    output logic                              rec_valid_o,
-    input  logic                              rec_ready_i,
-    output logic [     RecW-1:0]              rec_data_o,
-    output logic                              stream_busy_o,
-    input  logic                              evt_pop_i,
-    output logic [EvtLevelW-1:0]              evt_level_o,
-    output logic [     RecW-1:0]              evt_data_o,
-    output logic                              evt_valid_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NumRec-1:0] wr_valid_i,  // in channel order
+    input logic [NumRec-1:0][RecW-1:0] wr_data_i,
+    output logic [CountW-1:0] wr_drops_o,  // records of this edge that found no room
+    input logic stream_en_i,
+    output logic rec_valid_o,
+    input logic rec_ready_i,
+    output logic [RecW-1:0] rec_data_o,
+    output logic stream_busy_o,
+    input logic evt_pop_i,
+    output logic [EvtLevelW-1:0] evt_level_o,
+    output logic [RecW-1:0] evt_data_o,
+    output logic evt_valid_o
 );
 
   `include "gz_assert.svh"
@@ -33,17 +33,17 @@ module gz_lat_evfifo
   // A position holds one record; its bank is the low bits, its row the rest.
   // The oldest record is at head_q, records are written from wptr_q, and the
   // stream reads ahead of head_q by the records it has taken out.
-  logic [     PosW-1:0] wptr_q;
-  logic [     PosW-1:0] head_q;
-  logic [EvtLevelW-1:0] level_q;
+  logic [     PosW-1:0]            wptr_q;
+  logic [     PosW-1:0]            head_q;
+  logic [EvtLevelW-1:0]            level_q;
 
   // WRITE ORDER
-  logic [NumRec-1:0][BankW-1:0] rank;
-  logic [CountW-1:0]            total;
-  logic [EvtLevelW-1:0]         room;
-  logic [CountW-1:0]            room_small;
-  logic [CountW-1:0]            written;
-  logic [NumRec-1:0]            keep;
+  logic [   NumRec-1:0][BankW-1:0] rank;
+  logic [   CountW-1:0]            total;
+  logic [EvtLevelW-1:0]            room;
+  logic [   CountW-1:0]            room_small;
+  logic [   CountW-1:0]            written;
+  logic [   NumRec-1:0]            keep;
 
   always_comb begin
     logic [BankW-1:0] count;
@@ -95,17 +95,17 @@ module gz_lat_evfifo
   // STREAM READ AHEAD
   // Up to two records wait outside the banks, one presented and one behind
   // it, so that the stream can take a record on every edge.
-  logic            beat;
-  logic            out_valid_q;
-  logic [RecW-1:0] out_data_q;
-  logic            skid_valid_q;
-  logic [RecW-1:0] skid_data_q;
-  logic            fetch_q;          // stream read issued in the cycle before
-  logic [     1:0] outside;          // records read from the banks, not yet consumed
-  logic [     1:0] held;
+  logic                 beat;
+  logic                 out_valid_q;
+  logic [     RecW-1:0] out_data_q;
+  logic                 skid_valid_q;
+  logic [     RecW-1:0] skid_data_q;
+  logic                 fetch_q;  // stream read issued in the cycle before
+  logic [          1:0] outside;  // records read from the banks, not yet consumed
+  logic [          1:0] held;
   logic [EvtLevelW-1:0] unread;
-  logic            fetch;
-  logic [PosW-1:0] fetch_pos;
+  logic                 fetch;
+  logic [     PosW-1:0] fetch_pos;
 
   assign beat = out_valid_q && rec_ready_i;
   assign outside = 2'(out_valid_q) + 2'(skid_valid_q) + 2'(fetch_q);
@@ -116,11 +116,11 @@ module gz_lat_evfifo
 
   // BANK READ
   logic                       re;
-  logic [PosW-1:0]            read_pos;
+  logic [ PosW-1:0]           read_pos;
   logic [Banks-1:0]           bank_re;
   logic [Banks-1:0][RecW-1:0] bank_rdata;
   logic [BankW-1:0]           read_bank_q;
-  logic [RecW-1:0]            read_data;
+  logic [ RecW-1:0]           read_data;
   logic                       pop_q;
 
   assign re = fetch || evt_pop_i;
@@ -162,8 +162,9 @@ module gz_lat_evfifo
   assign read_data = bank_rdata[read_bank_q];
 
   // STREAM OUTPUT
-  // Clearing stream_en_i drops the records read ahead but not presented; they
-  // are still counted in the level and are read again later.
+  // With stream_en_i clear, a record that arrives from the banks or waits
+  // behind a record taken by the stream is dropped and read again later. It
+  // is still counted in the level, and its position stays unwritten.
   logic            out_valid_d;
   logic [RecW-1:0] out_data_d;
   logic            skid_valid_d;
@@ -187,9 +188,6 @@ module gz_lat_evfifo
         skid_valid_d = 1'b1;
         skid_data_d  = read_data;
       end
-    end
-    if (!stream_en_i) begin
-      skid_valid_d = 1'b0;
     end
   end
 
@@ -229,7 +227,7 @@ module gz_lat_evfifo
   end
 
   assign evt_valid_o = evt_valid_q;
-  assign evt_data_o = evt_data_q;
+  assign evt_data_o  = evt_data_q;
 
   // LEVEL
   logic consumed;
@@ -263,7 +261,8 @@ module gz_lat_evfifo
     logic [PosW-1:0] pos;
     assign pos = {bank_waddr[b], BankW'(b)};
     `GZ_ASSERT(a_no_overwrite, bank_we[b] |-> {1'b0, pos - head_q} >= level_q)
-    `GZ_ASSERT(a_no_read_collision, bank_we[b] && bank_re[b] |-> bank_waddr[b] != read_pos[PosW-1:BankW])
+    `GZ_ASSERT(a_no_read_collision,
+               bank_we[b] && bank_re[b] |-> bank_waddr[b] != read_pos[PosW-1:BankW])
   end
 
   // reads

@@ -5,24 +5,24 @@ module gz_lat_scan
     parameter int unsigned AddrW = 52,
     parameter int unsigned Slots = 256
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic            [          TsW-1:0]   now_i,
-    input  run_state_e                            run_state_i,
-    input  logic            [      Classes-1:0][StampW-1:0] timeout_i,
-    input  logic                                  pay_we_i,
-    input  logic            [     SlotMaxW-1:0]   pay_slot_i,
-    input  lat_scan_pay_t                         pay_i,
-    input  lat_slot_evt_t   [              2:0]   slot_evt_i,
-    output logic            [     SlotMaxW-1:0]   scan_slot_o,
-    input  lat_slot_state_t                       scan_state_i,
-    output lat_scan_set_t                         scan_set_o,
-    output lat_tmo_t                              tmo_o,
-    input  logic                                  slot_rd_i,
-    input  logic            [     SlotMaxW-1:0]   slot_rd_index_i,
-    output logic                                  slot_rd_busy_o,
-    output logic                                  slot_rd_done_o,
-    output lat_slot_info_t                        slot_info_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic            [     TsW-1:0]             now_i,
+    input  run_state_e                                 run_state_i,
+    input  logic            [ Classes-1:0][StampW-1:0] timeout_i,
+    input  logic                                       pay_we_i,
+    input  logic            [SlotMaxW-1:0]             pay_slot_i,
+    input  lat_scan_pay_t                              pay_i,
+    input  lat_slot_evt_t   [         2:0]             slot_evt_i,
+    output logic            [SlotMaxW-1:0]             scan_slot_o,
+    input  lat_slot_state_t                            scan_state_i,
+    output lat_scan_set_t                              scan_set_o,
+    output lat_tmo_t                                   tmo_o,
+    input  logic                                       slot_rd_i,
+    input  logic            [SlotMaxW-1:0]             slot_rd_index_i,
+    output logic                                       slot_rd_busy_o,
+    output logic                                       slot_rd_done_o,
+    output lat_slot_info_t                             slot_info_o
 );
 
   `include "gz_assert.svh"
@@ -42,13 +42,13 @@ module gz_lat_scan
 
   // Compare after the RAM read, with the slot state and the age
   typedef struct packed {
-    logic [SlotW-1:0]   slot;
-    lat_slot_state_t    state;
-    pay_t               pay;
-    logic [StampW-1:0]  age;
-    logic [TsW-1:0]     ts;
-    logic               armed;
-    logic               cancel;   // an event on the slot from the edge before the read
+    logic [SlotW-1:0]  slot;
+    lat_slot_state_t   state;
+    pay_t              pay;
+    logic [StampW-1:0] age;
+    logic [TsW-1:0]    ts;
+    logic              armed;
+    logic              cancel;  // an event on the slot from the edge before the read
   } cmp_t;
 
   // Marks decided by a compare
@@ -209,14 +209,14 @@ module gz_lat_scan
   end
 
   // DECISION STAGE
-  logic [StampW-1:0] timeout;
-  logic              tmo_hit;
-  logic              old_hit;
-  logic              cmp_cancel;
-  logic              mark_set;
-  logic              mark_set_q;
-  mark_t             mark_d;
-  mark_t             mark_q;
+  logic  [StampW-1:0] timeout;
+  logic               tmo_hit;
+  logic               old_hit;
+  logic               cmp_cancel;
+  logic               mark_set;
+  logic               mark_set_q;
+  mark_t              mark_d;
+  mark_t              mark_q;
 
   assign timeout = timeout_i[cmp_q.state.cls];
   assign tmo_hit = cmp_valid_q && cmp_q.state.valid && !cmp_q.state.reported
@@ -343,6 +343,18 @@ module gz_lat_scan
   localparam int unsigned RdCountW = $clog2(RdBound + 2);
 
   logic [RdCountW-1:0] rd_cycles_q;
+  logic [$bits(lat_slot_info_t)-3:0] info_rest;  // every field except valid and changed
+
+  assign info_rest = {
+    info_d.reported,
+    info_d.old,
+    info_d.cls,
+    info_d.opcode,
+    info_d.id,
+    info_d.start,
+    info_d.age,
+    info_d.addr
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -366,8 +378,8 @@ module gz_lat_scan
 
   // payload copy
   `GZ_ASSERT_KNOWN_IF(a_pay_known, pay_cmp, read_valid_q && scan_state_i.valid && !cmp_d.cancel)
-  `GZ_ASSERT(a_pay_class, cmp_valid_q && cmp_q.state.valid && !cmp_q.cancel
-             |-> cmp_q.pay.cls == cmp_q.state.cls)
+  `GZ_ASSERT(a_pay_class,
+             cmp_valid_q && cmp_q.state.valid && !cmp_q.cancel |-> cmp_q.pay.cls == cmp_q.state.cls)
   `GZ_ASSERT(a_pay_slot_range, pay_we_i |-> 32'(pay_slot_i) < Slots)
 
   // decisions
@@ -387,9 +399,7 @@ module gz_lat_scan
   `GZ_ASSERT(a_rd_index_range, slot_rd_i |-> 32'(slot_rd_index_i) < Slots)
   `GZ_ASSERT(a_rd_done_busy, rd_done |-> rd_busy_q)
   `GZ_ASSERT(a_rd_bound, rd_busy_q |-> 32'(rd_cycles_q) <= RdBound)
-  `GZ_ASSERT(a_rd_info_zero, rd_done && !info_d.valid
-             |-> {info_d.reported, info_d.old, info_d.cls, info_d.opcode, info_d.id, info_d.start,
-                  info_d.age, info_d.addr} == '0)
+  `GZ_ASSERT(a_rd_info_zero, rd_done && !info_d.valid |-> info_rest == '0)
   `GZ_ASSERT_KNOWN_IF(a_info_known, slot_info_o, 1'b1)
 
   `GZ_COVER(c_tmo, tmo_o.valid)

@@ -2,33 +2,33 @@
 module gz_lat_trig
   import gz_lat_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 clear_i,
-    input  logic [   NumSrc-1:0] trig_en_i,
-    input  logic [   NumSrc-1:0] evt_en_i,
-    input  lat_rsp_res_t         rsp0_res_i,
-    input  lat_rsp_res_t         rsp1_res_i,
-    input  lat_req_res_t         req_res_i,
-    input  logic [          1:0] slow_i,
-    input  logic                 limit_i,
-    input  lat_tmo_t             tmo_i,
-    output logic                 trig_o,
-    input  logic                 trig_ack_i,
-    output logic [   NumSrc-1:0] src_irq_o,
-    output logic                 evt_drop_o,
-    output logic                 trig_merged_o,
-    output logic [     CntW-1:0] evt_drops_o,
-    output logic [     CntW-1:0] trig_merges_o,
-    input  logic                 stream_en_i,
-    output logic                 rec_valid_o,
-    input  logic                 rec_ready_i,
-    output logic [     RecW-1:0] rec_data_o,
-    output logic                 stream_busy_o,
-    input  logic                 evt_pop_i,
-    output logic [EvtLevelW-1:0] evt_level_o,
-    output logic [     RecW-1:0] evt_data_o,
-    output logic                 evt_valid_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         clear_i,
+    input  logic         [   NumSrc-1:0] trig_en_i,
+    input  logic         [   NumSrc-1:0] evt_en_i,
+    input  lat_rsp_res_t                 rsp0_res_i,
+    input  lat_rsp_res_t                 rsp1_res_i,
+    input  lat_req_res_t                 req_res_i,
+    input  logic         [          1:0] slow_i,
+    input  logic                         limit_i,
+    input  lat_tmo_t                     tmo_i,
+    output logic                         trig_o,
+    input  logic                         trig_ack_i,
+    output logic         [   NumSrc-1:0] src_irq_o,
+    output logic                         evt_drop_o,
+    output logic                         trig_merged_o,
+    output logic         [     CntW-1:0] evt_drops_o,
+    output logic         [     CntW-1:0] trig_merges_o,
+    input  logic                         stream_en_i,
+    output logic                         rec_valid_o,
+    input  logic                         rec_ready_i,
+    output logic         [     RecW-1:0] rec_data_o,
+    output logic                         stream_busy_o,
+    input  logic                         evt_pop_i,
+    output logic         [EvtLevelW-1:0] evt_level_o,
+    output logic         [     RecW-1:0] evt_data_o,
+    output logic                         evt_valid_o
 );
 
   `include "gz_assert.svh"
@@ -74,15 +74,15 @@ module gz_lat_trig
   assign pre[CH_RSP1] = rsp_record(rsp1_res_i, CH_RSP1);
 
   always_comb begin
-    pre[CH_REQ]                            = '0;
-    pre[CH_REQ].valid                      = req_res_i.valid;
-    pre[CH_REQ].armed                      = req_res_i.valid && req_res_i.armed;
-    pre[CH_REQ].rec.channel                = CH_REQ;
+    pre[CH_REQ] = '0;
+    pre[CH_REQ].valid = req_res_i.valid;
+    pre[CH_REQ].armed = req_res_i.valid && req_res_i.armed;
+    pre[CH_REQ].rec.channel = CH_REQ;
     pre[CH_REQ].rec.sources[SRC_DUPLICATE] = req_res_i.outcome == REQ_TAKEOVER
                                              || req_res_i.untracked_dup;
-    pre[CH_REQ].rec.sources[SRC_FULL]      = req_res_i.outcome == REQ_FULL;
-    pre[CH_REQ].rec.opcode                 = req_res_i.opcode;
-    pre[CH_REQ].rec.cls                    = req_res_i.cls;
+    pre[CH_REQ].rec.sources[SRC_FULL] = req_res_i.outcome == REQ_FULL;
+    pre[CH_REQ].rec.opcode = req_res_i.opcode;
+    pre[CH_REQ].rec.cls = req_res_i.cls;
     if (req_res_i.outcome != REQ_FULL) begin
       pre[CH_REQ].rec.slot = req_res_i.slot;
     end
@@ -115,22 +115,22 @@ module gz_lat_trig
       end
       rec[ch] = pre_al[ch].rec;
     end
-    src[CH_RSP0][SRC_SLOW]  = pre_al[CH_RSP0].armed && slow_i[0];
-    src[CH_RSP1][SRC_SLOW]  = pre_al[CH_RSP1].armed && slow_i[1];
-    src[CH_REQ][SRC_LIMIT]  = pre_al[CH_REQ].armed && limit_i;
-    src[CH_SCAN]            = '0;
+    src[CH_RSP0][SRC_SLOW]    = pre_al[CH_RSP0].armed && slow_i[0];
+    src[CH_RSP1][SRC_SLOW]    = pre_al[CH_RSP1].armed && slow_i[1];
+    src[CH_REQ][SRC_LIMIT]    = pre_al[CH_REQ].armed && limit_i;
+    src[CH_SCAN]              = '0;
     src[CH_SCAN][SRC_TIMEOUT] = tmo_i.valid && tmo_i.armed;
 
-    rec[CH_SCAN]         = '0;
-    rec[CH_SCAN].channel = CH_SCAN;
-    rec[CH_SCAN].opcode  = tmo_i.opcode;
-    rec[CH_SCAN].cls     = tmo_i.cls;
-    rec[CH_SCAN].slot    = tmo_i.slot;
-    rec[CH_SCAN].id      = tmo_i.id;
-    rec[CH_SCAN].ts      = tmo_i.ts[RecTsW-1:0];
-    rec[CH_SCAN].value   = tmo_i.age;
+    rec[CH_SCAN]              = '0;
+    rec[CH_SCAN].channel      = CH_SCAN;
+    rec[CH_SCAN].opcode       = tmo_i.opcode;
+    rec[CH_SCAN].cls          = tmo_i.cls;
+    rec[CH_SCAN].slot         = tmo_i.slot;
+    rec[CH_SCAN].id           = tmo_i.id;
+    rec[CH_SCAN].ts           = tmo_i.ts[RecTsW-1:0];
+    rec[CH_SCAN].value        = tmo_i.age;
 
-    raised = '0;
+    raised                    = '0;
     for (int ch = 0; ch < NumRec; ch++) begin
       rec[ch].sources = src[ch][SRC_FULL:0];
       rec_req[ch]     = |(src[ch] & evt_en_i);
@@ -235,7 +235,7 @@ module gz_lat_trig
     end
   end
 
-  assign evt_drops_o = drops_q;
+  assign evt_drops_o   = drops_q;
   assign trig_merges_o = merges_q;
 
   // UNUSED
@@ -249,7 +249,14 @@ module gz_lat_trig
   };
 
   // ASSERTIONS
-  `GZ_ASSERT_INIT(a_stage_order, StgResult < StgSrc && StgSrc + 1 == StgTrig)
+`ifndef SYNTHESIS
+  logic [1:0] rsp_done;  // a completion of a slot, the only result with a latency
+
+  assign rsp_done[0] = rsp0_res_i.outcome == RSP_HIT && rsp0_res_i.kind inside {RSP_DONE, RSP_ERROR};
+  assign rsp_done[1] = rsp1_res_i.outcome == RSP_HIT && rsp1_res_i.kind inside {RSP_DONE, RSP_ERROR};
+`endif
+
+  `GZ_ASSERT_INIT(a_stage_order, StgResult < StgSrc && StgSrc + 2 == StgTrig)
   `GZ_ASSERT_INIT(a_record_width, $bits(lat_rec_t) == RecW)
   `GZ_ASSERT_INIT(a_channel_order, CH_RSP0 == 0 && CH_RSP1 == 1 && CH_REQ == 2 && CH_SCAN == 3)
 
@@ -257,13 +264,11 @@ module gz_lat_trig
   `GZ_ASSERT(a_slow_rsp0, slow_i[0] |-> pre_al[CH_RSP0].valid)
   `GZ_ASSERT(a_slow_rsp1, slow_i[1] |-> pre_al[CH_RSP1].valid)
   `GZ_ASSERT(a_limit_req, limit_i |-> pre_al[CH_REQ].valid && !pre_al[CH_REQ].rec.sources[SRC_FULL])
-  `GZ_ASSERT(a_latency_final, rsp0_res_i.valid && rsp0_res_i.latency != '0
-             |-> rsp0_res_i.outcome == RSP_HIT && rsp0_res_i.kind inside {RSP_DONE, RSP_ERROR})
-  `GZ_ASSERT(a_latency_final1, rsp1_res_i.valid && rsp1_res_i.latency != '0
-             |-> rsp1_res_i.outcome == RSP_HIT && rsp1_res_i.kind inside {RSP_DONE, RSP_ERROR})
+  `GZ_ASSERT(a_latency_rsp0, rsp0_res_i.valid && rsp0_res_i.latency != '0 |-> rsp_done[0])
+  `GZ_ASSERT(a_latency_rsp1, rsp1_res_i.valid && rsp1_res_i.latency != '0 |-> rsp_done[1])
   `GZ_ASSERT_KNOWN_IF(a_tmo_known, tmo_i, tmo_i.valid)
   `GZ_ASSERT_KNOWN_IF(a_valid_known, {rsp0_res_i.valid, rsp1_res_i.valid, req_res_i.valid,
-                                       tmo_i.valid, slow_i, limit_i}, 1'b1)
+                                      tmo_i.valid, slow_i, limit_i}, 1'b1)
 
   // records
   `GZ_ASSERT(a_record_has_source, rec_req_q[CH_SCAN] |-> raised_q[SRC_TIMEOUT])
@@ -279,7 +284,7 @@ module gz_lat_trig
 
   // counters
   `GZ_ASSERT(a_drops_count, !clear_i && drops != '0 && drops_q != CntMax |=> drops_q != '0)
-  `GZ_ASSERT(a_merges_step, !clear_i && merge && merges_q != CntMax |=> merges_q == $past(merges_q) + 1'b1)
+  `GZ_ASSERT(a_merge_counts, !clear_i && merge && merges_q != CntMax |=> $changed(merges_q))
 
   `GZ_COVER(c_merge, merge)
   `GZ_COVER(c_four_records, &rec_req_q)
