@@ -501,8 +501,8 @@ The shadow registers are ``TRIG_ENABLE``, ``EVT_ENABLE``, ``CLASS_MAP0`` to
 15 and the class configuration blocks. Every other register takes effect at
 once. An APB write to a shadow register is accepted in any state and takes
 effect at the next ARM. The active configuration holds the reset values
-until the first ARM. A completion whose handshake is less than 8 cycles
-before an ARM may be judged slow and binned with either configuration.
+until the first ARM. A handshake less than 8 cycles before an ARM may be
+judged slow, binned and compared with its limit under either configuration.
 
 ``halt_i`` is sampled on every edge. When it is high at an edge while the
 state is ARMED, the state becomes HALTED at that edge and
