@@ -52,7 +52,7 @@ include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 .PHONY: gatesim equiv equiv-synth equiv-routed
-.PHONY: lat-lint lat-test lat-elab lat-synth
+.PHONY: lat-lint lat-test lat-elab lat-synth lat-mutants
 
 ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab
 
@@ -154,6 +154,12 @@ lat-elab:
 
 lat-synth:
 	$(LAT_SYNTH)
+
+# Units whose own tests pass; only their rows of gz_lat's mutant table run.
+LAT_MUTANT_UNITS ?=
+
+lat-mutants:
+	$(PYTHON) scripts/mutants.py --block lat run --units "$(LAT_MUTANT_UNITS)" -j $(JOBS)
 
 versions:
 	@verilator --version

@@ -17,6 +17,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/table.csv"
 BUILD = ROOT / "build/mutants"
+TESTS = "dv/tests/tests.txt"
+SOURCES = re.compile(r"rtl/(common/)?gz_\w+(?<!_pkg)\.sv")
 COLUMNS = ["id", "file", "line", "unit", "kind", "operator", "old", "new", "test", "status"]
 COPY = ["rtl", "dv", "scripts", "sw"]
 MAX_WAIVED = 2
@@ -81,6 +83,39 @@ TEST_CHOICE = {
     "sweep": ["top_sweep_live_s1"],
     "top": ["top_random_s1"],
 }
+
+# GUZHENG-LAT
+# Each block keeps its own table, tests and build folder; --block lat selects gz_lat's.
+LAT_UNITS = [
+    (r"rtl/lat/gz_lat_port\.sv", "port"),
+    (r"rtl/lat/gz_lat_(table|untracked)\w*\.sv", "table"),
+    (r"rtl/lat/gz_lat_scan\w*\.sv", "scan"),
+    (r"rtl/lat/gz_lat_(stats|hist)\w*\.sv", "stats"),
+    (r"rtl/lat/gz_lat_(trig|evfifo)\w*\.sv", "trig"),
+    (r"rtl/lat/gz_lat_regs\w*\.sv", "regs"),
+    (r"rtl/lat/gz_lat\.sv", "top"),
+]
+
+LAT_TEST_CHOICE = {
+    "port": ["port_unit"],
+    "table": ["table_random_s1"],
+    "scan": ["scan_random_s1"],
+    "stats": ["stats_random_s1"],
+    "trig": ["trig_unit"],
+    "regs": ["regs_unit"],
+    "top": ["top_random_s1"],
+}
+
+
+def select_block(block):
+    global TABLE, BUILD, TESTS, SOURCES, UNITS, TEST_CHOICE
+    if block == "lat":
+        TABLE = ROOT / "dv/lat/mutants/table.csv"
+        BUILD = ROOT / "build/lat-mutants"
+        TESTS = "dv/lat/tests/tests.txt"
+        SOURCES = re.compile(r"rtl/lat/gz_lat\w*(?<!_pkg)\.sv")
+        UNITS = LAT_UNITS
+        TEST_CHOICE = LAT_TEST_CHOICE
 
 CONTROL_PART = re.compile(
     r"state|valid|ready|vld|rdy|ptr|count|cnt|level|full|empty|busy|done|req|ack|push|pop|"
@@ -439,7 +474,8 @@ def read_table():
 
 
 def write_table(rows, note=None):
-    text = TABLE.read_text() if TABLE.exists() else HEADER
+    header = HEADER.replace("build/mutants/", f"{BUILD.relative_to(ROOT).as_posix()}/")
+    text = TABLE.read_text() if TABLE.exists() else header
     comments = [line for line in text.splitlines() if line.startswith("#")] + [note] * bool(note)
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     out = io.StringIO()
@@ -452,7 +488,7 @@ def write_table(rows, note=None):
 def listed_tests(root=ROOT):
     """Test name to file list, from tests.txt."""
     tests = {}
-    for line in (root / "dv/tests/tests.txt").read_text().splitlines():
+    for line in (root / TESTS).read_text().splitlines():
         words = line.split("#", 1)[0].split()
         if len(words) >= 4:
             tests[words[0]] = words[3]
@@ -481,8 +517,7 @@ def sources():
         listed = git("ls-tree", "-r", "--name-only", "HEAD", "rtl").split()
     else:
         listed = [str(path.relative_to(ROOT)) for path in ROOT.glob("rtl/**/*.sv")]
-    pattern = re.compile(r"rtl/(common/)?gz_\w+(?<!_pkg)\.sv")
-    units = sorted(path for path in listed if pattern.fullmatch(path))
+    units = sorted(path for path in listed if SOURCES.fullmatch(path))
     if tracked:
         return {path: git("show", f"HEAD:{path}") for path in units}
     return {path: (ROOT / path).read_text() for path in units}
@@ -586,14 +621,15 @@ def copy_tree(folder):
 
 def run_test(folder, test, jobs, timeout):
     """Run one test in a copy; return (status, detail)."""
-    listing = folder / "dv/tests/tests.txt"
+    listing = folder / TESTS
     keep = [line for line in listing.read_text().splitlines() if line.split()[:1] == [test]]
     if not keep:
-        return "no verdict", f"{test} is not in tests.txt"
+        return "no verdict", f"{test} is not in {TESTS}"
     listing.write_text(keep[0] + "\n")
-    (folder / "dv/tests/known_issues.txt").write_text("")
+    (listing.parent / "known_issues.txt").write_text("")
     result = subprocess.run(
-        [sys.executable, "scripts/run_tests.py", "-j", str(jobs), "--timeout", str(timeout)],
+        [sys.executable, "scripts/run_tests.py", "--tests", TESTS, "-j", str(jobs),
+         "--timeout", str(timeout)],
         cwd=folder, capture_output=True, text=True,
     )
     (folder / "run_tests.out").write_text(result.stdout + result.stderr)
@@ -708,6 +744,7 @@ def run(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=["ela", "lat"], default="ela")
     commands = parser.add_subparsers(dest="command", required=True)
     drawing = commands.add_parser("draw", help="add rows to the table")
     drawing.add_argument("--count", type=int, default=30)
@@ -720,6 +757,7 @@ def main():
     running.add_argument("--timeout", type=int, default=600, help="wall-clock limit per test in s")
     running.add_argument("--record", action="store_true", help="write the results into the table")
     args = parser.parse_args()
+    select_block(args.block)
     return draw(args) if args.command == "draw" else run(args)
 
 
