@@ -1,0 +1,28 @@
+current_design gz_lat
+
+# CLOCK
+# Times are in ps, the time unit of the ASAP7 libraries (3125 ps is 320 MHz).
+set clk_period 3125
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+# PORT BUDGETS
+# The logic outside the block takes a fifth of the period on each side.
+# The minimum input delay stands for the clock-to-output time of the sending
+# register, and the minimum output delay for a receiving register without hold
+# margin.
+set in_max [expr {0.2 * $clk_period}]
+set in_min 50
+set out_max [expr {0.2 * $clk_period}]
+set out_min 0
+
+set_input_delay -max $in_max -clock clk [all_inputs -no_clocks]
+set_input_delay -min $in_min -clock clk [all_inputs -no_clocks]
+set_output_delay -max $out_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+# RESET
+# rst_ni reaches only the asynchronous clears of the two-flop reset
+# synchronizer, so no timing from the port is meaningful. Its input delay above
+# only keeps the port constrained. The synchronized reset is timed as usual,
+# including recovery and removal at its registers.
+set_false_path -from [get_ports rst_ni]
