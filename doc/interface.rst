@@ -766,6 +766,15 @@ directory and pool checks of the decision (a failure counts in ``DROP_DIR``
 or ``DROP_POOL``, with no record). A late store copies the tokens, sets the
 count to 1 and then passes a late record (``evt_o.late`` with the directory
 index and runaway flag) to the event unit, and ``TXN_LATE`` counts it.
+
+A late store takes its directory place and its pool chunks when the engine
+reaches it, at the end of the failed search, and not at its close. A STORE
+decided at a close before that point takes its place first, even when its
+close came after the colliding one. This happens whenever a new signature
+closes while the colliding COMPARE still waits in the job queue. The late
+store then gets the next free way and the chunks after those of the STORE.
+Later closes of the late content compare after the late store and count on
+it, so the count of every stored transaction is exact in either order.
 ``TXN_NEW`` counts only stores decided at close, while ``TXN_USED`` counts
 both. Late records come in job order. The engine waits while the event
 holding register is full, and jobs queue behind it.
@@ -796,6 +805,10 @@ Where matcher requests meet
      - the count before or after the update
    * - a close of a content whose late store is still queued
      - the compare runs after the late store and finds that entry
+   * - a STORE decided while a colliding COMPARE of an earlier close is
+       queued
+     - the STORE takes its directory place and chunks first; the late store
+       takes them when the engine reaches it
 
 A directory or chunk read takes at most 8 cycles. Record lookups win the
 directory rows, the engine's chunk writes win the pool, and the table read

@@ -242,7 +242,6 @@ package gz_model_pkg;
     int index_of_content[string];
     int chunks_used;
     int chunk_owner[int];  // directory index of each allocated chunk
-    bit heads_exact;  // no late store has taken chunks at engine time
     bit [31:0] counters[TxnCounters];
     bit txn_sat;
     bit dir_full;
@@ -253,6 +252,11 @@ package gz_model_pkg;
     int unsigned sig_bits = 44;
     int closes;  // closes with symbols since the model was built, cuts included
     int timed_drops[int];  // drop counter of a close the test has timed, by its number
+
+    // late stores that wait for the engine, in job order; count holds their closes
+    gz_txn_entry late_waiting[$];
+    gz_txn_entry late_of_content[string];
+    bit stores_ahead[int];  // closes the test has timed ahead of the waiting late stores
 
     // result of the last sample
     bit new_txn;
@@ -272,7 +276,9 @@ package gz_model_pkg;
       index_of_content.delete();
       chunks_used = 0;
       chunk_owner.delete();
-      heads_exact = 1'b1;
+      late_waiting.delete();
+      late_of_content.delete();
+      stores_ahead.delete();
       foreach (counters[i]) counters[i] = '0;
       txn_sat = 1'b0;
       dir_full = 1'b0;
@@ -292,6 +298,7 @@ package gz_model_pkg;
 
     // DISARM or halt: the open transaction is abandoned, the open run is no symbol
     function void end_arm();
+      place_late_stores();
       if (txn_open) counters[TxnAbandon] = sat_inc32(counters[TxnAbandon]);
       seen_idle = 1'b0;
       txn_open  = 1'b0;
@@ -538,13 +545,16 @@ package gz_model_pkg;
       bit [63:0] key;
       int chunks;
       int index;
-      bit late;
+      int failed;
+      bit ahead;
       txn_open = 1'b0;
       if (sym_ids.size() == 0) begin
         counters[TxnEmpty] = sat_inc32(counters[TxnEmpty]);
         return;
       end
       closes++;
+      ahead = stores_ahead.exists(closes - 1);
+      if (ahead) stores_ahead.delete(closes - 1);
       if (timed_drops.exists(closes - 1)) begin
         drop(timed_drops[closes-1]);
         timed_drops.delete(closes - 1);
@@ -569,45 +579,106 @@ package gz_model_pkg;
         return;
       end
 
-      // miss, or a collision with another transaction of this signature
-      late = dir.lookup(key) >= 0;
+      // a content whose late store still waits: its compare runs after that store
+      if (late_of_content.exists(content)) begin
+        late_of_content[content].count++;
+        open_transaction();
+        return;
+      end
+
       closed_tokens(stored_tokens);
       chunks = (stored_tokens.size() + 3) / 4;
-      if (!dir.can_insert(key)) begin
-        // the insert is tried and fails, so the full status is set as for the other tables
-        if (!dir_full) first_dir_fail_used = dir.used;
-        dir_full = 1'b1;
-        drop(DropDir);
-      end else if (chunks_used + chunks > PoolChunks) begin
-        drop(DropPool);
-      end else begin
+
+      // a collision: the late store waits for the engine
+      if (dir.lookup(key) >= 0) begin
         gz_txn_entry entry;
-        index = dir.insert(key);
         entry = new();
         entry.content = content;
         entry.signature = signature;
         entry.runaway = runaway;
         entry.count = 48'd1;
         entry.chunks = chunks;
-        entry.head = chunks_used;
         entry.max_depth = max_depth;
         entry.tokens = stored_tokens;
-        entries[index] = entry;
-        index_of_content[content] = index;
-        for (int c = 0; c < chunks; c++) chunk_owner[chunks_used+c] = index;
-        chunks_used += chunks;
-        if (late) heads_exact = 1'b0;
-        if (late) begin
-          counters[TxnLate] = sat_inc32(counters[TxnLate]);
-          matcher_records.push_back(matcher_record(SrcLateTxn, index, runaway));
-        end else begin
-          counters[TxnNew] = sat_inc32(counters[TxnNew]);
-          new_txn = 1'b1;
-          new_runaway = runaway;
-          new_index = index;
-        end
+        late_waiting.push_back(entry);
+        late_of_content[content] = entry;
+        open_transaction();
+        return;
+      end
+
+      // a miss is decided now, after every late store the engine has reached
+      if (!ahead) place_late_stores();
+      failed = store(key, content, runaway, signature, stored_tokens, max_depth, 48'd1, index);
+      if (failed != 0) begin
+        drop(failed);
+      end else begin
+        counters[TxnNew] = sat_inc32(counters[TxnNew]);
+        new_txn = 1'b1;
+        new_runaway = runaway;
+        new_index = index;
       end
       open_transaction();
+    endfunction
+
+    // Takes a directory place and pool chunks; returns zero, or the drop counter on a failure
+    function int store(bit [63:0] key, string content, bit runaway, bit [43:0] sig,
+                       bit [15:0] stored_tokens[$], int depth_used, bit [47:0] count,
+                       output int index);
+      gz_txn_entry entry;
+      int chunks;
+      index  = -1;
+      chunks = (stored_tokens.size() + 3) / 4;
+      if (!dir.can_insert(key)) begin
+        // the insert is tried and fails, so the full status is set as for the other tables
+        if (!dir_full) first_dir_fail_used = dir.used;
+        dir_full = 1'b1;
+        return DropDir;
+      end
+      if (chunks_used + chunks > PoolChunks) return DropPool;
+      index = dir.insert(key);
+      entry = new();
+      entry.content = content;
+      entry.signature = sig;
+      entry.runaway = runaway;
+      entry.count = count;
+      entry.chunks = chunks;
+      entry.head = chunks_used;
+      entry.max_depth = depth_used;
+      entry.tokens = stored_tokens;
+      entries[index] = entry;
+      index_of_content[content] = index;
+      for (int c = 0; c < chunks; c++) chunk_owner[chunks_used+c] = index;
+      chunks_used += chunks;
+      return 0;
+    endfunction
+
+    // The engine has reached every waiting late store. Each takes its place in job order, and
+    // the later closes of its content, which compare after it, add to its count. When the
+    // store fails, those closes search in vain and fail the same way.
+    function void place_late_stores();
+      while (late_waiting.size() != 0) begin
+        gz_txn_entry late;
+        int index;
+        int failed;
+        late = late_waiting.pop_front();
+        late_of_content.delete(late.content);
+        failed = store({19'b0, late.runaway, late.signature}, late.content, late.runaway,
+                       late.signature, late.tokens, late.max_depth, late.count, index);
+        if (failed != 0) begin
+          for (int i = 0; i < int'(late.count); i++) drop(failed);
+          continue;
+        end
+        counters[TxnLate] = sat_inc32(counters[TxnLate]);
+        for (int i = 1; i < int'(late.count); i++)
+          counters[TxnKnown] = sat_inc32(counters[TxnKnown]);
+        matcher_records.push_back(matcher_record(SrcLateTxn, index, late.runaway));
+      end
+    endfunction
+
+    // A test that times a STORE close against the engine declares that it is decided while
+    // the late stores before it still wait, so it takes its place ahead of them.
+    function void expect_store_ahead(int close_number);
+      stores_ahead[close_number] = 1'b1;
     endfunction
 
     // A test that times its closes against the engine declares the job queue or ring drop
@@ -1075,6 +1146,11 @@ package gz_model_pkg;
       dir_index = txn.new_index;
       runaway   = txn.new_runaway;
       if (txn.new_txn) sources[SrcNewTxn] = 1'b1;
+      take_matcher_results();
+    endfunction
+
+    // Status, interrupt bits and late or saturation records of the matcher
+    function void take_matcher_results();
       if (txn.drop_seen) irq_status[IrqTxnDrop] = 1'b1;
       if (txn.dir_full) irq_status[IrqDirFull] = 1'b1;
       txn_sat  = txn.txn_sat;
@@ -1089,7 +1165,17 @@ package gz_model_pkg;
     endfunction
 
     function void txn_end_arm();
+      settle_matcher();
       txn.end_arm();
+    endfunction
+
+    // The engine has finished every job it was given, so waiting late stores take their
+    // places. Views of the transaction tables call this, and a test calls it only while no
+    // close is in flight.
+    function void settle_matcher();
+      if (txn.late_waiting.size() == 0) return;
+      txn.place_late_stores();
+      take_matcher_results();
     endfunction
 
     function void txn_clear();
@@ -1383,6 +1469,7 @@ package gz_model_pkg;
 
     // Directory entry at index, null when the entry is not valid
     function bit get_dir(int index, output gz_txn_entry entry);
+      settle_matcher();
       entry = null;
       if (!txn.entries.exists(index)) return 1'b0;
       entry = txn.entries[index];
@@ -1394,6 +1481,7 @@ package gz_model_pkg;
                            output int owner);
       gz_txn_entry entry;
       int first;
+      settle_matcher();
       foreach (tokens[i]) tokens[i] = '0;
       next  = 0;
       owner = -1;
@@ -1552,6 +1640,7 @@ package gz_model_pkg;
     function bit [31:0] exp_reg(bit [11:0] addr);
       bit [11:0] a;
       a = {addr[11:2], 2'b00};
+      settle_matcher();
       if (reads_tracked && is_hi_word(a)) return holding;
       return register_value(a);
     endfunction
@@ -1693,10 +1782,12 @@ package gz_model_pkg;
     endfunction
 
     function int txn_used();
+      settle_matcher();
       return txn.dir.used;
     endfunction
 
     function int pool_free();
+      settle_matcher();
       return PoolChunks - txn.chunks_used;
     endfunction
   endclass
@@ -1753,6 +1844,7 @@ package gz_model_pkg;
       seen_text = record_text(dut_record);
       matcher_record = (dut_record[121:116] == '0) && (dut_record[123:122] != '0);
       if (matcher_record) begin
+        model.settle_matcher();
         if (model.exp_matcher_events.size() == 0) begin
           fail($sformatf("event %0d: unexpected matcher record %s", events_checked, seen_text));
           return;
@@ -1776,6 +1868,7 @@ package gz_model_pkg;
 
     // Expected records the design has not delivered yet
     function void check_events_drained();
+      model.settle_matcher();
       if (model.exp_events.size() != 0) begin
         string oldest;
         oldest = record_text(model.exp_events[0]);
@@ -1945,6 +2038,7 @@ package gz_model_pkg;
       longint unsigned closes;
       int chunk_sum;
       gz_txn_model txn;
+      model.settle_matcher();
       txn = model.txn;
       count_sum = 0;
       chunk_sum = 0;
@@ -1978,8 +2072,7 @@ package gz_model_pkg;
       end
     endfunction
 
-    // TBL_DATA0 to 7 after a directory read; the head chunk is compared while no late store
-    // has taken chunks
+    // TBL_DATA0 to 7 after a directory read
     function void check_dir_entry(int index, bit [31:0] tbl_data[8]);
       bit [31:0] expected[8];
       bit [31:0] seen[8];
@@ -1991,7 +2084,7 @@ package gz_model_pkg;
         expected[0] = entry.signature[31:0];
         expected[1] = 32'(entry.signature[43:32]);
         expected[2] = {1'b1, entry.runaway, 6'b0, 8'(entry.tokens.size() - 1), 16'b0};
-        expected[2][10:0] = model.txn.heads_exact ? 11'(entry.head) : tbl_data[2][10:0];
+        expected[2][10:0] = 11'(entry.head);
         expected[3] = entry.count[31:0];
         expected[4] = 32'(entry.count[47:32]);
       end
@@ -2005,7 +2098,7 @@ package gz_model_pkg;
       bit [15:0] tokens[4];
       int next;
       int owner;
-      if (!model.get_chunk(index, tokens, next, owner) || !model.txn.heads_exact) return;
+      if (!model.get_chunk(index, tokens, next, owner)) return;
       entries_checked++;
       seen = tbl_data;
       foreach (expected[i]) expected[i] = '0;

@@ -11,9 +11,9 @@ class gz_txn_content;
 endclass
 
 // MATCHER ORDER AND DUPLICATES, NARROW BUILD
-// The model stores a late transaction at its close, while the block stores it when the
-// engine reaches the job. The two agree on placement only while no store decided at a
-// close follows a colliding close that is still queued, so new signatures open a burst
+// A late store takes its place when the engine reaches the job, and the model places it
+// before the next new signature unless the test has timed that close ahead of it. With
+// gaps of up to 8 idle samples neither order is certain, so new signatures open a burst
 // and every burst is drained before the next one.
 class gz_test_txn_matcher extends gz_test_txn;
   localparam int Family = 90;
@@ -37,8 +37,8 @@ class gz_test_txn_matcher extends gz_test_txn;
   int bursts_sent;
   int gaps_seen[GapMax+1];
 
-  function new(virtual gz_bus_if vif);
-    super.new("txn_matcher", vif, 3_000_000);
+  function new(virtual gz_bus_if vif, string test_name = "txn_matcher");
+    super.new(test_name, vif, 3_000_000);
     env.cfg.evt_enable  = 32'hE0;  // matcher sources only, popped after every burst
     env.cfg.trig_enable = 32'h20;  // new transactions alone drive trig_o
   endfunction
@@ -166,6 +166,7 @@ class gz_test_txn_matcher extends gz_test_txn;
     bit [31:0] expected[10];
     longint start_edge;
     start_edge = vif.edges;
+    model.settle_matcher();
     foreach (expected[i]) expected[i] = model.txn.counters[i];
     forever begin
       for (int i = 0; i < 10; i++) read_counter(i, seen[i]);
@@ -423,6 +424,167 @@ class gz_test_txn_matcher extends gz_test_txn;
     $display("FIGURE: txn_matcher bursts %0d, job queue drops %0d (%0d of the uncertain closes)",
              bursts_sent, queue_drops, uncertain_drops);
     $display("gaps after the closing sample, 0 to %0d: %p", GapMax, gaps_seen);
+    check_all();
+  endtask
+endclass
+
+// LATE STORES BEHIND NEW SIGNATURES, NARROW BUILD
+// Each burst opens with the known 256-token content, whose compare takes 64 engine steps.
+// Every close after it ends within Window samples, so it is decided while that compare
+// runs, and every new signature of the burst takes its place ahead of the late stores of
+// the colliding closes queued before it.
+class gz_test_txn_late_order extends gz_test_txn_matcher;
+  localparam int Window = 44;  // samples after the long close, 20 cycles inside its 64 steps
+  localparam int LateBursts = 6;
+  localparam int LateRounds = 4;
+  localparam int Seeds = 6;
+
+  int new_after_collide;  // bursts with a new signature behind a queued colliding close
+  int repeat_waiting;  // closes of a content whose late store was still waiting
+  int late_total;
+  int new_total;
+
+  function new(virtual gz_bus_if vif);
+    super.new(vif, "txn_late_order");
+  endfunction
+
+  // New signatures stored one at a time, so that colliding contents exist
+  task seed_signatures();
+    gz_txn_content burst_contents[$];
+    bit [43:0] burst_signatures[$];
+    for (int i = 0; i < Seeds; i++) begin
+      gz_txn_content content;
+      content = pick("fresh", 8, burst_signatures, burst_contents);
+      if (content == null) break;
+      push_close(content, 8);
+      burst_signatures.push_back(content.signature);
+    end
+    push_idle_samples(4);
+    run_samples();
+    wait_matcher("seed");
+  endtask
+
+  task late_burst(int number);
+    gz_txn_content burst_contents[$];
+    bit [43:0] burst_signatures[$];
+    string waiting[$];
+    string fresh[$];
+    string kinds[$];
+    int position;
+    int close_number;
+    int late_before;
+    int new_before;
+    bit collided;
+    bit counted;
+
+    late_before = model_counter(CntLate);
+    new_before = model_counter(CntNew);
+    close_number = model.txn.closes;
+    push_close(long_content, 0);
+    close_number++;
+
+    // a colliding close, a new signature behind it, then any mix
+    kinds = '{"collide", "fresh"};
+    for (int i = 0; i < 14; i++) begin
+      string choices[5] = '{"collide", "fresh", "known", "repeat", "collide"};
+      kinds.push_back(choices[$urandom_range(4)]);
+    end
+    position = 0;
+    collided = 1'b0;
+    counted = 1'b0;
+    foreach (kinds[i]) begin
+      gz_txn_content content;
+      string key;
+      int gap;
+      bit present;
+      content = pick(kinds[i], 2, burst_signatures, burst_contents);
+      if (content == null) content = pick_mixed(2, burst_signatures, burst_contents);
+      if (content == null) break;
+      gap = $urandom_range(1);
+      if (position + content.samples + 1 + gap > Window) break;
+
+      key = content_of(1'b0, content.vecs, content.lens);
+      present = signature_present(content.signature) ||
+          (content.signature inside {burst_signatures});
+      if (key inside {waiting}) begin
+        repeat_waiting++;
+      end else if (!present) begin
+        fresh.push_back(key);
+        if (collided && !counted) new_after_collide++;
+        if (collided) counted = 1'b1;
+      end else if (!(key inside {fresh}) && !is_stored(content)) begin
+        waiting.push_back(key);
+        collided = 1'b1;
+      end
+
+      model.txn.expect_store_ahead(close_number);
+      push_close(content, gap);
+      position += content.samples + 1 + gap;
+      close_number++;
+      burst_contents.push_back(content);
+      if (!(content.signature inside {burst_signatures}))
+        burst_signatures.push_back(content.signature);
+    end
+    push_idle_samples(4);
+    run_samples();
+    wait_matcher($sformatf("late burst %0d", number));
+    pop_events();
+    late_total += model_counter(CntLate) - late_before;
+    new_total += model_counter(CntNew) - new_before;
+    bursts_sent++;
+  endtask
+
+  task late_round(int number);
+    bit [31:0] merged_before;
+    bit [31:0] merged;
+    bit [31:0] stored;
+    int rises_before;
+    bit [63:0] learned[$];
+
+    for (int v = 0; v < Vectors; v++) learned.push_back(active(Family, v));
+    for (int v = 0; v < CycleSet; v++) learned.push_back(active(LongFamily, v));
+    learn_vectors(learned);
+    build_contents();
+
+    arm();
+    read(RegTrigMerged, merged_before);
+    rises_before = env.mon.triggers_checked;
+    push_idle_samples(3);
+    push_close(long_content, 400);
+    run_samples();
+    wait_matcher("long store");
+    seed_signatures();
+    for (int b = 0; b < LateBursts; b++) late_burst(b);
+    disarm();
+
+    read(RegTrigMerged, merged);
+    read_counter(CntNew, stored);
+    if (int'(stored) != (env.mon.triggers_checked - rises_before) + int'(merged - merged_before))
+      error($sformatf("round %0d: TXN_NEW %0d, trig_o rose %0d times and merged %0d", number,
+                      stored, env.mon.triggers_checked - rises_before, merged - merged_before));
+    foreach (contents[i])
+      if (contents[i].sent != 0 && is_stored(contents[i]))
+        expect_stored(contents[i]);
+    expect_stored(long_content);
+    print_txn_counters($sformatf("txn_late_order round %0d", number));
+    check_txn_tables(1'b0);
+    check_counters();
+    clear();
+  endtask
+
+  virtual task body();
+    if (TxnSigBits >= 44) begin
+      error("needs the narrow-signature build (tb_narrow.f)");
+      return;
+    end
+    configure();
+    for (int r = 0; r < LateRounds; r++) late_round(r);
+    if (new_after_collide == 0) error("no new signature was decided behind a colliding close");
+    if (repeat_waiting == 0) error("no close of a content whose late store was waiting");
+    $display("FIGURE: txn_late_order bursts %0d, new signatures behind a queued collision %0d",
+             bursts_sent, new_after_collide);
+    $display("FIGURE: txn_late_order late stores %0d, new stores %0d, closes of waiting contents %0d",
+             late_total, new_total, repeat_waiting);
     check_all();
   endtask
 endclass

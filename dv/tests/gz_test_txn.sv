@@ -81,6 +81,7 @@ class gz_test_txn extends gz_test;
 
   function int entry_of(bit runaway, bit [63:0] vecs[$], int lens[$]);
     string key;
+    model.settle_matcher();
     key = content_of(runaway, vecs, lens);
     if (!model.txn.index_of_content.exists(key)) return -1;
     return model.txn.index_of_content[key];
@@ -110,6 +111,7 @@ class gz_test_txn extends gz_test;
   endfunction
 
   function int model_counter(int counter);
+    model.settle_matcher();
     return int'(model.txn.counters[counter]);
   endfunction
 

@@ -161,6 +161,10 @@ package gz_tests_pkg;
           gz_test_txn_matcher test = new(vif);
           return test;
         end
+        "txn_late_order": begin
+          gz_test_txn_late_order test = new(vif);
+          return test;
+        end
         "trace_en_after_resp": begin
           gz_test_trace_order test = new(vif, "trace_en_after_resp", "after_responses");
           return test;
