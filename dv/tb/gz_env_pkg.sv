@@ -518,6 +518,13 @@ package gz_env_pkg;
     int trig_mismatches;
     event reset_done;
 
+    // trace writer at the ports
+    bit check_rdptr_rule;  // set by the test that checks the burst rule after TRACE_RDPTR
+    longint rdptr_write_edges[$];
+    bit aw_waiting;
+    int rdptr_writes_checked;
+    int aw_after_rdptr_min = 1 << 30;  // fewest edges from a TRACE_RDPTR write to a new AW
+
     function new(virtual gz_bus_if vif, gz_model model);
       super.new(vif);
       this.model = model;
@@ -540,6 +547,49 @@ package gz_env_pkg;
     function bit sample_fires();
       return model.fire_edges.size() != 0 &&
           model.fire_edges[model.fire_edges.size()-1] == model.edge_count + 15;
+    endfunction
+
+    // Every read of TRACE_STATUS against the model, on the bits it can time
+    function void check_trace_status();
+      bit [31:0] mask;
+      bit [31:0] expected;
+      mask = model.trace_status_mask();
+      expected = model.exp_trace_status();
+      model.trace_status_reads++;
+      if (mask[4]) model.trace_full_compared++;
+      if (vif.s_pslverr !== 1'b0 || ((vif.s_prdata ^ expected) & mask) != '0)
+        gz_errors::report($sformatf(
+                          "TRACE_STATUS 0x%08h, expected 0x%08h on bits 0x%08h (pslverr %b)",
+                          vif.s_prdata,
+                          expected,
+                          mask,
+                          vif.s_pslverr
+                          ));
+    endfunction
+
+    // No AW may start in the cycle in which a TRACE_RDPTR write takes effect, which begins
+    // at the write edge, nor in the cycle after it. An AW seen first at edge e was driven
+    // in the cycle before e.
+    function void check_aw_after_rdptr(longint at_edge);
+      bit start;
+      start = vif.s_awvalid === 1'b1 && !aw_waiting;
+      aw_waiting = vif.s_awvalid === 1'b1 && vif.s_awready !== 1'b1;
+      while (rdptr_write_edges.size() != 0 && rdptr_write_edges[0] < at_edge - 64)
+        void'(rdptr_write_edges.pop_front());
+      if (!start || !check_rdptr_rule) return;
+      foreach (rdptr_write_edges[i]) begin
+        longint distance;
+        distance = at_edge - 1 - rdptr_write_edges[i];
+        if (distance < 0) continue;
+        if (distance < longint'(aw_after_rdptr_min)) aw_after_rdptr_min = int'(distance);
+        if (distance <= 1)
+          gz_errors::report($sformatf(
+                            "AW to 0x%012h driven %0d cycles after the TRACE_RDPTR write at edge %0d",
+                            vif.s_awaddr,
+                            distance,
+                            rdptr_write_edges[i]
+                            ));
+      end
     endfunction
 
     // Outputs held before this edge must be low once reset has been seen at
@@ -573,6 +623,8 @@ package gz_env_pkg;
         out_of_reset = 1'b0;
         high_edges = 0;
         fire_edges.delete();
+        rdptr_write_edges.delete();
+        aw_waiting = 1'b0;
         check_quiet("output high in reset");
         reset_edges++;
         return;
@@ -595,8 +647,11 @@ package gz_env_pkg;
       model.edge_inputs(vif.s_dbg_valid, vif.s_dbg_data, vif.s_halt, vif.s_trig_ack);
       if (vif.s_psel && vif.s_penable && vif.s_pready) begin
         if (vif.s_pwrite) begin
+          model.seen_write_slverr = vif.s_pslverr;
           model.apb_write(vif.s_paddr, vif.s_pwdata, vif.s_pstrb);
-          if (vif.s_pslverr !== model.last_write_slverr)
+          if (vif.s_pwrite && {vif.s_paddr[11:2], 2'b00} == RegTraceRdptr && !vif.s_pslverr)
+            rdptr_write_edges.push_back(at_edge);
+          if (model.write_slverr_known && vif.s_pslverr !== model.last_write_slverr)
             gz_errors::report($sformatf(
                               "APB write 0x%03h data 0x%08h strobes %b: pslverr %b, expected %b",
                               vif.s_paddr,
@@ -605,6 +660,8 @@ package gz_env_pkg;
                               vif.s_pslverr,
                               model.last_write_slverr
                               ));
+        end else if ({vif.s_paddr[11:2], 2'b00} == RegTraceStatus) begin
+          check_trace_status();
         end else if (vif.s_pslverr !== model.exp_read_slverr(vif.s_paddr)) begin
           gz_errors::report($sformatf(
                             "APB read 0x%03h: pslverr %b, expected %b",
@@ -616,6 +673,11 @@ package gz_env_pkg;
                             ));
         end
       end
+
+      // AXI handshakes of this edge
+      check_aw_after_rdptr(at_edge);
+      model.axi_edge(vif.s_awvalid === 1'b1, vif.s_awready === 1'b1, vif.s_awaddr, vif.s_awlen,
+                     vif.s_bvalid === 1'b1 && vif.s_bready === 1'b1, vif.bresp);
 
       // trigger against the model
       if (vif.trig !== model.exp_trig()) begin

@@ -732,6 +732,8 @@ package gz_model_pkg;
     bit [31:0] trace_wmark;
     bit [31:0] sweep_ctrl;
     bit last_write_slverr;
+    bit write_slverr_known;  // cleared when the model cannot tell and follows the design
+    bit seen_write_slverr;  // pslverr_o of the write being applied
     bit reads_tracked;  // apb_read has been called: _HI words come from the holding register
     bit [31:0] holding;
     bit [63:0] timestamp_read;
@@ -778,6 +780,26 @@ package gz_model_pkg;
     int prev_id;
     int run_length;
     int run_entry;  // self-loop entry of the current run, -1 when its insert failed
+
+    // trace writer as seen at the AXI ports, by edge_count
+    int trace_outstanding;  // bursts with AW taken and no response
+    bit trace_aw_waiting;  // awvalid without awready before the last edge
+    bit trace_ever_enabled;
+    bit trace_idle_noted;  // TRACE_STATUS.idle seen with the writer disabled since then
+    bit trace_err;
+    bit trace_err_seen;
+    bit [1:0] trace_last_resp;
+    bit trace_issue_known;
+    bit trace_restart_pending;  // enabled with bursts in flight, offset zero once they respond
+    bit [31:0] trace_issue_end;  // buffer offset after the last burst issued
+    longint trace_aw_edge;
+    longint trace_b_edge;
+    longint trace_err_edge;
+    longint trace_clr_edge;
+    longint trace_rdptr_edge;
+    longint trace_enable_edge;
+    int trace_status_reads;
+    int trace_full_compared;
 
     // trigger
     longint unsigned fire_edges[$];
@@ -847,12 +869,30 @@ package gz_model_pkg;
       trace_wmark = 32'h800;
       sweep_ctrl = '0;
       last_write_slverr = 1'b0;
+      write_slverr_known = 1'b1;
       reads_tracked = 1'b0;
       holding = '0;
       timestamp_read = '0;
       evt_data_valid = 1'b0;
       timing_drops_allowed = 1'b0;
       copy_shadow();
+
+      trace_outstanding = 0;
+      trace_aw_waiting = 1'b0;
+      trace_ever_enabled = 1'b0;
+      trace_idle_noted = 1'b0;
+      trace_err = 1'b0;
+      trace_err_seen = 1'b0;
+      trace_last_resp = '0;
+      trace_issue_known = 1'b1;
+      trace_restart_pending = 1'b0;
+      trace_issue_end = '0;
+      trace_aw_edge = -100;
+      trace_b_edge = -100;
+      trace_err_edge = -100;
+      trace_clr_edge = -100;
+      trace_rdptr_edge = -100;
+      trace_enable_edge = -100;
 
       timestamp = '0;
       trig_q = 1'b0;
@@ -1199,6 +1239,85 @@ package gz_model_pkg;
       else evt_level++;
     endfunction
 
+    // TRACE WRITER AT THE PORTS
+
+    // TRACE_BASE and TRACE_SIZE take writes only while the writer is disabled and idle.
+    // A burst in flight is seen at the ports. Records held by the writer are not, so after
+    // a disable the model follows the design until software has seen TRACE_STATUS.idle.
+    function bit trace_buffer_locked();
+      if (trace_ctrl[0] || trace_outstanding != 0 || trace_aw_waiting) return 1'b1;
+      if (!trace_ever_enabled || trace_idle_noted) return 1'b0;
+      write_slverr_known = 1'b0;
+      return seen_write_slverr;
+    endfunction
+
+    // Software read TRACE_STATUS.idle with the writer disabled; nothing is taken until enable
+    function void note_trace_idle();
+      if (!trace_ctrl[0]) trace_idle_noted = 1'b1;
+    endfunction
+
+    // AXI handshakes at this edge, after edge_inputs. The error follows the rule of
+    // TRACE_ERR_CLR, where a response after the write edge wins.
+    function void axi_edge(bit aw_valid, bit aw_ready, bit [47:0] aw_addr, bit [7:0] aw_len,
+                           bit b_fire, bit [1:0] b_resp);
+      if (aw_valid && !trace_aw_waiting) begin
+        trace_aw_edge = longint'(edge_count);
+        trace_issue_end = 32'((64'(aw_addr) - 64'(trace_base) + 64'(aw_len + 1) * 16) %
+                              64'(trace_size));
+        trace_issue_known = 1'b1;
+      end
+      if (aw_valid && aw_ready) trace_outstanding++;
+      trace_aw_waiting = aw_valid && !aw_ready;
+      if (b_fire) begin
+        if (trace_outstanding > 0) trace_outstanding--;
+        trace_b_edge = longint'(edge_count);
+        if (b_resp[1]) begin
+          if (trace_clr_edge != longint'(edge_count)) trace_err = 1'b1;
+          trace_err_seen = 1'b1;
+          trace_last_resp = b_resp;
+          trace_err_edge = longint'(edge_count);
+          trace_issue_known = 1'b0;
+        end
+      end
+      if (trace_restart_pending && trace_outstanding == 0 && !trace_aw_waiting) begin
+        trace_restart_pending = 1'b0;
+        trace_issue_known = 1'b1;
+        trace_issue_end = '0;
+      end
+    endfunction
+
+    function bit trace_quiet(longint since, int edges);
+      return longint'(edge_count) - since > longint'(edges);
+    endfunction
+
+    // TRACE_STATUS as read at this edge: idle, error, last error response and full. The
+    // specification does not time a response or a clear to the status, nor the write
+    // pointer against AW, so bits are compared only 4 edges clear of those events.
+    function bit [31:0] exp_trace_status();
+      bit [31:0] value;
+      value = '0;
+      value[0] = !trace_ever_enabled;
+      value[1] = trace_err;
+      value[3:2] = trace_last_resp;
+      value[4] = ((64'(trace_issue_end) + 16) % 64'(trace_size)) == 64'(trace_rdptr);
+      return value;
+    endfunction
+
+    function bit [31:0] trace_status_mask();
+      bit [31:0] mask;
+      bit quiet;
+      mask = 32'hFFFF_FFE0;
+      if (!trace_ever_enabled || trace_outstanding != 0 || trace_aw_waiting) mask[0] = 1'b1;
+      quiet = trace_quiet(trace_err_edge, 4) && trace_quiet(trace_clr_edge, 4);
+      if (quiet) mask[1] = 1'b1;
+      if (quiet && (trace_err || !trace_err_seen)) mask[3:2] = 2'b11;
+      if (quiet && !trace_err && trace_ctrl[0] && trace_issue_known && trace_outstanding == 0 &&
+          !trace_aw_waiting && trace_quiet(trace_aw_edge, 4) && trace_quiet(trace_b_edge, 4) &&
+          trace_quiet(trace_rdptr_edge, 4) && trace_quiet(trace_enable_edge, 4))
+        mask[4] = 1'b1;
+      return mask;
+    endfunction
+
     // APB WRITES
 
     function bit listed(bit [11:0] addr);
@@ -1239,8 +1358,8 @@ package gz_model_pkg;
       case (a)
         RegIdleCfg: return merged[9:0] < 2;
         RegCompCfg: return merged[3:0] < 2 || merged[3:0] > 8;
-        RegTraceSize: return trace_ctrl[0] || merged[3:0] != 0 || merged < 256;
-        RegTraceBaseLo, RegTraceBaseHi: return trace_ctrl[0];
+        RegTraceSize: return merged[3:0] != 0 || merged < 256 || trace_buffer_locked();
+        RegTraceBaseLo, RegTraceBaseHi: return trace_buffer_locked();
         default: return 1'b0;
       endcase
     endfunction
@@ -1257,6 +1376,7 @@ package gz_model_pkg;
       bit [31:0] merged;
       bit [31:0] set_bits;
       a = {addr[11:2], 2'b00};
+      write_slverr_known = 1'b1;
       last_write_slverr = exp_write_slverr(a, data, strb);
       if (last_write_slverr) return;
       merged   = merge(register_value(a), data, strb);
@@ -1287,11 +1407,27 @@ package gz_model_pkg;
         RegPreFlags: pre_flags = merged & 32'h3;
         RegPreCountLo: pre_count[31:0] = merged;
         RegPreCountHi: pre_count[47:32] = merged[15:0];
-        RegTraceCtrl: trace_ctrl = merged & 32'h1;
+        RegTraceCtrl: begin
+          if (merged[0] && !trace_ctrl[0]) begin
+            // the buffer starts over once every burst in flight has responded
+            trace_enable_edge = longint'(edge_count);
+            trace_restart_pending = trace_outstanding != 0 || trace_aw_waiting;
+            trace_issue_known = !trace_restart_pending;
+            trace_issue_end = '0;
+          end
+          if (merged[0]) begin
+            trace_ever_enabled = 1'b1;
+            trace_idle_noted   = 1'b0;
+          end
+          trace_ctrl = merged & 32'h1;
+        end
         RegTraceBaseLo: trace_base[31:0] = merged & 32'hFFFF_FFF0;
         RegTraceBaseHi: trace_base[47:32] = merged[15:0];
         RegTraceSize: trace_size = merged;
-        RegTraceRdptr: trace_rdptr = merged;
+        RegTraceRdptr: begin
+          trace_rdptr = merged;
+          trace_rdptr_edge = longint'(edge_count);
+        end
         RegTraceWmark: trace_wmark = merged;
         RegSweepCtrl: sweep_ctrl = merged & 32'h3;
         default: ;
@@ -1320,7 +1456,7 @@ package gz_model_pkg;
         CmdEvtPop: allowed = !trace_ctrl[0] && !(evt_level_known && evt_level == 0);
         CmdSweepStart: allowed = state_before != StDraining && !sweep_busy && trace_ctrl[0];
         CmdSweepCancel: allowed = sweep_busy;
-        CmdTraceErrClr: allowed = trace_error;
+        CmdTraceErrClr: allowed = trace_error || trace_err;
         default: allowed = 1'b0;
       endcase
       if (!allowed) begin
@@ -1369,7 +1505,11 @@ package gz_model_pkg;
           if (evt_level_known) evt_level--;
           evt_data_valid = 1'b1;
         end
-        CmdTraceErrClr: trace_error = 1'b0;
+        CmdTraceErrClr: begin
+          trace_error = 1'b0;
+          trace_err = 1'b0;
+          trace_clr_edge = longint'(edge_count);
+        end
         default: ;
       endcase
     endfunction

@@ -265,6 +265,8 @@ class gz_test extends gz_fields;
     $display("APB: %0d transfers, at most %0d wait states", env.apb.transfers,
              env.apb.wait_states_max);
     $display("triggers checked: %0d", env.mon.triggers_checked);
+    $display("TRACE_STATUS: %0d reads compared, full compared on %0d", model.trace_status_reads,
+             model.trace_full_compared);
     if (env.errors() == 0) $display("TEST PASSED");
     else begin
       $display("%0d scoreboard and %0d environment errors", sb.errors, gz_errors::count);

@@ -99,7 +99,10 @@ class gz_test_trace_base extends gz_test;
       drain();
       read(RegTraceStatus, status);
       read(RegStatus, level);
-      if (status[TraceIdle] && level[22:16] == 0) break;
+      if (status[TraceIdle] && level[22:16] == 0) begin
+        model.note_trace_idle();
+        break;
+      end
       if (++polls > PollLimit) begin
         error($sformatf("TRACE_STATUS 0x%08h, STATUS 0x%08h: writer not idle", status, level));
         break;

@@ -408,3 +408,309 @@ class gz_test_trace_clr_race extends gz_test_trace_base;
     finish_trace();
   endtask
 endclass
+
+// WRITER CONTROL RULES
+// One test per rule: TRACE_ERR_CLR while disabled with records waiting, a second write of
+// 1 to the enable, TRACE_BASE and TRACE_SIZE written while busy after a disable, and no AW
+// in the two cycles after a TRACE_RDPTR write.
+class gz_test_trace_rules extends gz_test_trace_base;
+  localparam int Held = 4;
+  localparam int Limit = 4000;
+
+  string rule;
+  bit done;
+
+  function new(virtual gz_bus_if vif, string test_name, string rule_name);
+    super.new(test_name, vif, 800_000);
+    rule = rule_name;
+  endfunction
+
+  task wait_bursts_held(int count);
+    int waited;
+    waited = 0;
+    while (axi.bursts.size() < count || axi.bursts[count-1].last_edge < 0) begin
+      cycles(1);
+      if (++waited > Limit) begin
+        error($sformatf("%0d bursts with their data not seen", count));
+        break;
+      end
+    end
+  endtask
+
+  task wait_responses();
+    int waited;
+    waited = 0;
+    while (axi.outstanding() != 0) begin
+      cycles(1);
+      if (++waited > Limit) begin
+        error("bursts still without response");
+        break;
+      end
+    end
+  endtask
+
+  task wait_status_idle(string what);
+    bit [31:0] status;
+    int polls;
+    polls = 0;
+    forever begin
+      read(RegTraceStatus, status);
+      if (status[TraceIdle]) break;
+      if (++polls > PollLimit) begin
+        error($sformatf("%s: TRACE_STATUS 0x%08h never idle", what, status));
+        break;
+      end
+      cycles(4);
+    end
+    model.note_trace_idle();
+  endtask
+
+  function bit [31:0] fifo_level(bit [31:0] status);
+    return 32'(status[22:16]);
+  endfunction
+
+  // Every burst after the first continues where the one before it ended
+  function void check_contiguous(int first, string what);
+    for (int seq = first + 1; seq < axi.bursts.size(); seq++) begin
+      bit [47:0] expected;
+      expected = axi.bursts[seq-1].addr + 48'(axi.bursts[seq-1].beats * 16);
+      if (expected == buffer_base + 48'(buffer_size)) expected = buffer_base;
+      if (axi.bursts[seq].addr != expected) begin
+        error($sformatf("%s: burst %0d at 0x%012h, expected 0x%012h after burst %0d", what, seq,
+                        axi.bursts[seq].addr, expected, seq - 1));
+        break;
+      end
+    end
+  endfunction
+
+  // TRACE_ERR_CLR WHILE DISABLED
+  // The error stops the writer with records waiting, the writer is disabled, then the
+  // clear lets it write the records it took from the rewind point. Records in the event
+  // FIFO stay there until the enable, which starts the buffer over.
+  task clear_while_disabled();
+    bit [31:0] status;
+    bit [31:0] level_before;
+    bit [31:0] level_after;
+    int failed;
+    int pre_records;
+    int bursts_at_clear;
+    int written_disabled;
+    bit [127:0] records[$];
+    bit [31:0] lost;
+    bit [31:0] drops;
+    longint error_edge;
+
+    axi.hold_all = 1'b1;
+    wait_bursts_held(Held);
+    for (int seq = 0; seq < Held; seq++) axi.release_seq(seq);
+    wait_bursts_held(2 * Held);
+    failed = Held + $urandom_range(1);
+    axi.forced_resp[failed] = ($urandom_range(1) != 0) ? 2'b10 : 2'b11;
+    axi.release_all();
+    axi.hold_all = 1'b0;
+    wait_error_response(error_edge);
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b1);
+    wait_responses();
+    cycles(100);
+    drain();
+    pre_records = stream.size();
+    read(RegStatus, status);
+    if (fifo_level(status) == 0) error("no record waits in the event FIFO at the stop");
+
+    write(RegTraceCtrl, 32'd0);
+    cycles(20);
+    bursts_at_clear = axi.bursts.size();
+    read(RegStatus, status);
+    level_before = fifo_level(status);
+    clear_error();
+    wait_responses();
+    cycles(200);
+    wait_responses();
+    read(RegStatus, status);
+    level_after = fifo_level(status);
+    written_disabled = 0;
+    for (int seq = bursts_at_clear; seq < axi.bursts.size(); seq++)
+      written_disabled += axi.bursts[seq].beats;
+    if (axi.bursts.size() > bursts_at_clear &&
+        axi.bursts[bursts_at_clear].addr != axi.bursts[axi.first_failed[0]].addr)
+      error($sformatf("after the clear: first burst at 0x%012h, expected the rewind point 0x%012h",
+                      axi.bursts[bursts_at_clear].addr, axi.bursts[axi.first_failed[0]].addr));
+    if (level_after < level_before)
+      error($sformatf("event FIFO level fell from %0d to %0d while the writer was disabled",
+                      level_before, level_after));
+    wait_status_idle("disabled after the clear");
+    read(RegTraceStatus, status);
+    if (status[TraceError]) error($sformatf("TRACE_STATUS 0x%08h: error after the clear", status));
+    figure($sformatf("records written while disabled %0d, event FIFO level %0d then %0d",
+                     written_disabled, level_before, level_after));
+    drain();
+
+    // enable: the FIFO drains into a buffer started over at offset zero
+    pre_records = stream.size();
+    write(RegTraceRdptr, 32'd0);
+    write(RegTraceCtrl, 32'd1);
+    sw_rdptr = 0;
+    tracer.start_buffer(buffer_base, buffer_size, vif.edges);
+    begin
+      int first_new;
+      int waited;
+      first_new = axi.bursts.size();
+      waited = 0;
+      while (axi.bursts.size() <= first_new && waited++ < Limit) cycles(1);
+      if (axi.bursts.size() <= first_new) error("no burst after the enable");
+      else if (axi.bursts[first_new].addr != buffer_base)
+        error($sformatf("after the enable: first burst at 0x%012h, expected 0x%012h",
+                        axi.bursts[first_new].addr, buffer_base));
+    end
+
+    while (!done) cycles(10);
+    disarm();
+    wait_trace_idle();
+    read(RegTraceLost, lost);
+    if (lost != 32'(lost_beats()))
+      error($sformatf("TRACE_LOST %0d, expected %0d", lost, lost_beats()));
+    read_drops(drops);
+    for (int i = 0; i < pre_records_at_error(); i++) records.push_back(stream[i]);
+    foreach (axi.bursts[seq])
+      if (axi.is_failed(seq))
+        foreach (axi.bursts[seq].data[b]) records.push_back(axi.bursts[seq].data[b]);
+    for (int i = pre_records_at_error(); i < stream.size(); i++) records.push_back(stream[i]);
+    account_events(records, lost_beats(), drops, "run");
+  endtask
+
+  // Records read before the first failed burst, which the rewind writes over
+  function int pre_records_at_error();
+    return int'(axi.bursts[axi.first_failed[0]].addr - buffer_base) / 16;
+  endfunction
+
+  // ENABLE WRITTEN AGAIN
+  task enable_again();
+    bit [31:0] wrptr;
+    bit [31:0] drops;
+    int writes;
+    reader_stop = 1'b0;
+    fork
+      begin
+        while (!done) begin
+          cycles($urandom_range(60, 5));
+          write(RegTraceCtrl, 32'd1);
+          writes++;
+          read(RegTraceWrptr, wrptr);
+        end
+        reader_stop = 1'b1;
+      end
+      reader(10, 80, 6);
+    join
+    disarm();
+    wait_trace_idle();
+    check_contiguous(0, "enable written again");
+    read_drops(drops);
+    account_events(stream, 0, drops, "run");
+    figure($sformatf("enable written %0d times while set, %0d bursts", writes, axi.bursts.size()));
+  endtask
+
+  // TRACE_BASE AND TRACE_SIZE WHILE BUSY
+  task base_while_busy();
+    bit [31:0] value;
+    bit [31:0] drops;
+    int refused;
+    axi.hold_all = 1'b1;
+    wait_bursts_held(Held);
+    write(RegTraceCtrl, 32'd0);
+
+    // bursts held without response: every write is refused and changes nothing
+    for (int i = 0; i < 6; i++) begin
+      bit slverr;
+      env.apb.write(RegTraceBaseLo, 32'h0001_0000 + 32'(i) * 32'h100, 4'hF, slverr);
+      refused += slverr;
+      env.apb.write(RegTraceBaseHi, 32'h7, 4'hF, slverr);
+      refused += slverr;
+      env.apb.write(RegTraceSize, 32'h400, 4'hF, slverr);
+      refused += slverr;
+      read_check(RegTraceBaseLo);
+      read_check(RegTraceBaseHi);
+      read_check(RegTraceSize);
+      cycles($urandom_range(20));
+    end
+    if (refused != 18) error($sformatf("%0d of 18 writes refused while bursts were out", refused));
+
+    // once idle, the new buffer is taken and the enable starts it at offset zero
+    axi.release_all();
+    axi.hold_all = 1'b0;
+    wait_responses();
+    drain();
+    wait_status_idle("disabled");
+    drain();
+    tracer.stop();
+    enable_writer(48'h0000_0003_0000, 32'h1000);
+    begin
+      int first_new;
+      int waited;
+      first_new = axi.bursts.size();
+      waited = 0;
+      while (axi.bursts.size() <= first_new && waited++ < Limit) cycles(1);
+      if (axi.bursts.size() <= first_new) error("no burst in the new buffer");
+      else if (axi.bursts[first_new].addr != 48'h0000_0003_0000)
+        error($sformatf("first burst in the new buffer at 0x%012h", axi.bursts[first_new].addr));
+    end
+    while (!done) begin
+      drain();
+      cycles(10);
+    end
+    disarm();
+    wait_trace_idle();
+    read_drops(drops);
+    tracer.flush_events();
+    figure($sformatf("writes refused while busy %0d", refused));
+  endtask
+
+  // NO AW IN THE TWO CYCLES AFTER A TRACE_RDPTR WRITE
+  // A small buffer keeps the writer waiting for room, so bursts follow the writes closely
+  task rdptr_gap();
+    bit [31:0] drops;
+    env.mon.check_rdptr_rule = 1'b1;
+    reader_stop = 1'b0;
+    fork
+      begin
+        while (!done) cycles(10);
+        reader_stop = 1'b1;
+      end
+      reader(0, 6, 1);
+    join
+    disarm();
+    wait_trace_idle();
+    read_drops(drops);
+    account_events(stream, 0, drops, "run");
+    figure($sformatf("TRACE_RDPTR writes %0d, fewest cycles from a write to a new AW %0d",
+                     env.mon.rdptr_write_edges.size(), env.mon.aw_after_rdptr_min));
+  endtask
+
+  virtual task body();
+    gz_stim_random fresh;
+    configure();
+    axi.aw_stall_pct = 10;
+    axi.w_stall_pct = 10;
+    axi.b_delay_max = 12;
+    if (rule == "rdptr") enable_writer(48'h0000_0001_0000, 32'h100);
+    else enable_writer(48'h0000_2000_0B00, 32'h8000);
+
+    fresh = new();
+    arm();
+    push_stim(fresh, 3000);
+    done = 1'b0;
+    fork
+      begin
+        run_samples();
+        done = 1'b1;
+      end
+    join_none
+
+    case (rule)
+      "clear_disabled": clear_while_disabled();
+      "enable_again": enable_again();
+      "base_busy": base_while_busy();
+      default: rdptr_gap();
+    endcase
+    finish_trace();
+  endtask
+endclass

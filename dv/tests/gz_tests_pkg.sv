@@ -181,6 +181,22 @@ package gz_tests_pkg;
           gz_test_trace_clr_race test = new(vif);
           return test;
         end
+        "trace_clr_disabled": begin
+          gz_test_trace_rules test = new(vif, "trace_clr_disabled", "clear_disabled");
+          return test;
+        end
+        "trace_enable_again": begin
+          gz_test_trace_rules test = new(vif, "trace_enable_again", "enable_again");
+          return test;
+        end
+        "trace_base_busy": begin
+          gz_test_trace_rules test = new(vif, "trace_base_busy", "base_busy");
+          return test;
+        end
+        "trace_rdptr_gap": begin
+          gz_test_trace_rules test = new(vif, "trace_rdptr_gap", "rdptr");
+          return test;
+        end
         "trace_err_disabled": begin
           gz_test_trace_order test = new(vif, "trace_err_disabled", "disabled");
           return test;
