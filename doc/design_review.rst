@@ -245,3 +245,65 @@ here. They did not get a review by reviewers outside the change.
      - no change
      - ``a_stamp_step`` and ``a_stamp_carry`` in every test; the carry into
        the upper half is not reached in simulation
+
+Model and test gaps
+-------------------
+
+We compared the reference model and the top-level tests with the
+specification after the timing changes. The cases below were found that way,
+not by reviewers outside the work. The RTL did not change for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A colliding close queued behind a long compare, then a new signature
+       in the same burst. The model placed the late store at its close, ahead
+       of the new STORE, while the design places it when the engine reaches
+       it. Directory indexes and head chunks then differ, and the model did
+       not compare head chunks after any late store.
+     - moderate
+     - The specification states the order (Collisions and late stores). The
+       model holds late stores until the engine reaches them and compares
+       every head chunk. With the old order the new test fails on the first
+       directory entry.
+     - ``top_txn_late_order_s1``, ``top_txn_late_order_s2``
+   * - V2
+     - ``TRACE_BASE`` and ``TRACE_SIZE`` written after a disable while bursts
+       are still out. The model took the writes.
+     - minor
+     - The model refuses them while a burst is in flight at the ports.
+     - ``top_trace_base_busy_s1``
+   * - V3
+     - ``TRACE_ERR_CLR`` while the writer is disabled with records waiting
+       was specified but not run.
+     - moderate
+     - New test. Seed 1 fails: an AW starts in the cycle after an error
+       response, which the subordinate model counts as a new burst after the
+       stop (known issue).
+     - ``top_trace_clr_disabled_s1``, ``top_trace_clr_disabled_s2``
+   * - V4
+     - A write of 1 to ``TRACE_CTRL.enable`` while it is set was specified
+       but not run.
+     - minor
+     - New test. Every burst must continue where the last one ended.
+     - ``top_trace_enable_again_s1``
+   * - V5
+     - No burst in the two cycles after a ``TRACE_RDPTR`` write was checked
+       only inside the trace writer, not at the ports.
+     - minor
+     - The monitor checks every AW start against the write edges.
+     - ``top_trace_rdptr_gap_s1``, ``top_trace_rdptr_gap_s2``
+   * - V6
+     - The top-level model did not compare ``TRACE_STATUS``, so the late
+       ``full`` flag was checked only in the register unit test.
+     - minor
+     - Every read is compared on the bits the model can time from the AXI
+       handshakes (see the known issues).
+     - every ``top_trace_*`` test

@@ -772,7 +772,8 @@ reaches it, at the end of the failed search, and not at its close. A STORE
 decided at a close before that point takes its place first, even when its
 close came after the colliding one. This happens whenever a new signature
 closes while the colliding COMPARE still waits in the job queue. The late
-store then gets the next free way and the chunks after those of the STORE.
+store is then placed by the Placement rules with the STORE's way already
+taken, and its chunks follow those of the STORE.
 Later closes of the late content compare after the late store and count on
 it, so the count of every stored transaction is exact in either order.
 ``TXN_NEW`` counts only stores decided at close, while ``TXN_USED`` counts

@@ -13,6 +13,12 @@ on fixed seeds, from a random initial register state.
 runs that fail on the design as it stands, each with its reason. ``make
 test`` runs them all.
 
+Two outcomes depend on how far the matcher engine has come, which the model
+does not follow: job-queue and ring drops, and the order in which a late store
+and a STORE decided at a close take their places. A test that times its
+closes against a long compare declares these to the model, which otherwise
+takes every late store as placed before the next STORE decision.
+
 Top-level checks
 ----------------
 
@@ -23,6 +29,11 @@ The scoreboard compares, against the model:
 - every event record popped from the FIFO;
 - every valid state and transition entry read back through TBL_READ after
   DISARM, with the counters;
+- every read of ``TRACE_STATUS``, on the bits the model can time from the AXI
+  handshakes, the ``TRACE_RDPTR`` writes and the enable (``full`` as it was
+  one cycle before the access phase);
+- ``pslverr_o`` of every write, including ``TRACE_BASE`` and ``TRACE_SIZE``
+  written while a burst is in flight after a disable;
 - the invariants: outgoing counts of every state sum to its exits, all
   transition counts plus the overflow counter equal the samples taken minus
   one for each arm, exactly one new-transition record per sample insertion
@@ -105,6 +116,12 @@ Transaction, trace and sweep tests
        idle samples, single-signature bursts, a job queue driven full behind
        a 256-token compare, and mixed new, known and colliding closes; exact
        counts and drops, one trigger or merge per new transaction
+   * - ``top_txn_late_order``
+     - narrow-signature build: bursts behind a 256-token compare with a
+       colliding close ahead of a new signature, then colliding, new, known
+       and repeated closes, so every new signature takes its place ahead of
+       the queued late stores; every directory entry, head chunk, chain,
+       count and late record compared
    * - ``top_trace_basic``, ``top_trace_wrap``
      - records in memory against the model, wrap, full buffer and drops
    * - ``top_trace_error_mid``
@@ -116,6 +133,19 @@ Transaction, trace and sweep tests
      - enable, clear and error response in four orders: the writer restarts
        at offset zero only after the clear and every old response, with
        ``TRACE_LOST`` kept
+   * - ``top_trace_clr_disabled``
+     - ``TRACE_ERR_CLR`` while the writer is disabled with records waiting:
+       writing resumes at the rewind point, the event FIFO is not drained
+       until the enable, which starts the buffer over at offset zero
+   * - ``top_trace_enable_again``
+     - a write of 1 to ``TRACE_CTRL.enable`` while it is set, every 5 to 60
+       cycles under traffic: every burst continues where the last one ended
+   * - ``top_trace_base_busy``
+     - ``TRACE_BASE`` and ``TRACE_SIZE`` written after a disable while
+       bursts are held: refused and unchanged; taken once idle
+   * - ``top_trace_rdptr_gap``
+     - a 256-byte buffer read one record at a time: no AW starts in the
+       cycle in which a ``TRACE_RDPTR`` write takes effect or in the next
    * - ``top_trace_clr_race``
      - an error response from 6 edges before to 3 edges after a
        ``TRACE_ERR_CLR`` write; a response after the write edge keeps the

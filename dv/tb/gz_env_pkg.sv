@@ -522,7 +522,7 @@ package gz_env_pkg;
     bit check_rdptr_rule;  // set by the test that checks the burst rule after TRACE_RDPTR
     longint rdptr_write_edges[$];
     bit aw_waiting;
-    int rdptr_writes_checked;
+    int rdptr_writes;
     int aw_after_rdptr_min = 1 << 30;  // fewest edges from a TRACE_RDPTR write to a new AW
 
     function new(virtual gz_bus_if vif, gz_model model);
@@ -650,7 +650,10 @@ package gz_env_pkg;
           model.seen_write_slverr = vif.s_pslverr;
           model.apb_write(vif.s_paddr, vif.s_pwdata, vif.s_pstrb);
           if (vif.s_pwrite && {vif.s_paddr[11:2], 2'b00} == RegTraceRdptr && !vif.s_pslverr)
+          begin
             rdptr_write_edges.push_back(at_edge);
+            rdptr_writes++;
+          end
           if (model.write_slverr_known && vif.s_pslverr !== model.last_write_slverr)
             gz_errors::report($sformatf(
                               "APB write 0x%03h data 0x%08h strobes %b: pslverr %b, expected %b",

@@ -682,7 +682,7 @@ class gz_test_trace_rules extends gz_test_trace_base;
     read_drops(drops);
     account_events(stream, 0, drops, "run");
     figure($sformatf("TRACE_RDPTR writes %0d, fewest cycles from a write to a new AW %0d",
-                     env.mon.rdptr_write_edges.size(), env.mon.aw_after_rdptr_min));
+                     env.mon.rdptr_writes, env.mon.aw_after_rdptr_min));
   endtask
 
   virtual task body();
