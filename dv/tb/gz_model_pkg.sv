@@ -242,7 +242,6 @@ package gz_model_pkg;
     int index_of_content[string];
     int chunks_used;
     int chunk_owner[int];  // directory index of each allocated chunk
-    bit heads_exact;  // no late store has taken chunks at engine time
     bit [31:0] counters[TxnCounters];
     bit txn_sat;
     bit dir_full;
@@ -253,6 +252,11 @@ package gz_model_pkg;
     int unsigned sig_bits = 44;
     int closes;  // closes with symbols since the model was built, cuts included
     int timed_drops[int];  // drop counter of a close the test has timed, by its number
+
+    // late stores that wait for the engine, in job order; count holds their closes
+    gz_txn_entry late_waiting[$];
+    gz_txn_entry late_of_content[string];
+    bit stores_ahead[int];  // closes the test has timed ahead of the waiting late stores
 
     // result of the last sample
     bit new_txn;
@@ -272,7 +276,9 @@ package gz_model_pkg;
       index_of_content.delete();
       chunks_used = 0;
       chunk_owner.delete();
-      heads_exact = 1'b1;
+      late_waiting.delete();
+      late_of_content.delete();
+      stores_ahead.delete();
       foreach (counters[i]) counters[i] = '0;
       txn_sat = 1'b0;
       dir_full = 1'b0;
@@ -292,6 +298,7 @@ package gz_model_pkg;
 
     // DISARM or halt: the open transaction is abandoned, the open run is no symbol
     function void end_arm();
+      place_late_stores();
       if (txn_open) counters[TxnAbandon] = sat_inc32(counters[TxnAbandon]);
       seen_idle = 1'b0;
       txn_open  = 1'b0;
@@ -538,13 +545,16 @@ package gz_model_pkg;
       bit [63:0] key;
       int chunks;
       int index;
-      bit late;
+      int failed;
+      bit ahead;
       txn_open = 1'b0;
       if (sym_ids.size() == 0) begin
         counters[TxnEmpty] = sat_inc32(counters[TxnEmpty]);
         return;
       end
       closes++;
+      ahead = stores_ahead.exists(closes - 1);
+      if (ahead) stores_ahead.delete(closes - 1);
       if (timed_drops.exists(closes - 1)) begin
         drop(timed_drops[closes-1]);
         timed_drops.delete(closes - 1);
@@ -569,45 +579,106 @@ package gz_model_pkg;
         return;
       end
 
-      // miss, or a collision with another transaction of this signature
-      late = dir.lookup(key) >= 0;
+      // a content whose late store still waits: its compare runs after that store
+      if (late_of_content.exists(content)) begin
+        late_of_content[content].count++;
+        open_transaction();
+        return;
+      end
+
       closed_tokens(stored_tokens);
       chunks = (stored_tokens.size() + 3) / 4;
-      if (!dir.can_insert(key)) begin
-        // the insert is tried and fails, so the full status is set as for the other tables
-        if (!dir_full) first_dir_fail_used = dir.used;
-        dir_full = 1'b1;
-        drop(DropDir);
-      end else if (chunks_used + chunks > PoolChunks) begin
-        drop(DropPool);
-      end else begin
+
+      // a collision: the late store waits for the engine
+      if (dir.lookup(key) >= 0) begin
         gz_txn_entry entry;
-        index = dir.insert(key);
         entry = new();
         entry.content = content;
         entry.signature = signature;
         entry.runaway = runaway;
         entry.count = 48'd1;
         entry.chunks = chunks;
-        entry.head = chunks_used;
         entry.max_depth = max_depth;
         entry.tokens = stored_tokens;
-        entries[index] = entry;
-        index_of_content[content] = index;
-        for (int c = 0; c < chunks; c++) chunk_owner[chunks_used+c] = index;
-        chunks_used += chunks;
-        if (late) heads_exact = 1'b0;
-        if (late) begin
-          counters[TxnLate] = sat_inc32(counters[TxnLate]);
-          matcher_records.push_back(matcher_record(SrcLateTxn, index, runaway));
-        end else begin
-          counters[TxnNew] = sat_inc32(counters[TxnNew]);
-          new_txn = 1'b1;
-          new_runaway = runaway;
-          new_index = index;
-        end
+        late_waiting.push_back(entry);
+        late_of_content[content] = entry;
+        open_transaction();
+        return;
+      end
+
+      // a miss is decided now, after every late store the engine has reached
+      if (!ahead) place_late_stores();
+      failed = store(key, content, runaway, signature, stored_tokens, max_depth, 48'd1, index);
+      if (failed != 0) begin
+        drop(failed);
+      end else begin
+        counters[TxnNew] = sat_inc32(counters[TxnNew]);
+        new_txn = 1'b1;
+        new_runaway = runaway;
+        new_index = index;
       end
       open_transaction();
+    endfunction
+
+    // Takes a directory place and pool chunks; returns zero, or the drop counter on a failure
+    function int store(bit [63:0] key, string content, bit runaway, bit [43:0] sig,
+                       bit [15:0] stored_tokens[$], int depth_used, bit [47:0] count,
+                       output int index);
+      gz_txn_entry entry;
+      int chunks;
+      index  = -1;
+      chunks = (stored_tokens.size() + 3) / 4;
+      if (!dir.can_insert(key)) begin
+        // the insert is tried and fails, so the full status is set as for the other tables
+        if (!dir_full) first_dir_fail_used = dir.used;
+        dir_full = 1'b1;
+        return DropDir;
+      end
+      if (chunks_used + chunks > PoolChunks) return DropPool;
+      index = dir.insert(key);
+      entry = new();
+      entry.content = content;
+      entry.signature = sig;
+      entry.runaway = runaway;
+      entry.count = count;
+      entry.chunks = chunks;
+      entry.head = chunks_used;
+      entry.max_depth = depth_used;
+      entry.tokens = stored_tokens;
+      entries[index] = entry;
+      index_of_content[content] = index;
+      for (int c = 0; c < chunks; c++) chunk_owner[chunks_used+c] = index;
+      chunks_used += chunks;
+      return 0;
+    endfunction
+
+    // The engine has reached every waiting late store. Each takes its place in job order, and
+    // the later closes of its content, which compare after it, add to its count. When the
+    // store fails, those closes search in vain and fail the same way.
+    function void place_late_stores();
+      while (late_waiting.size() != 0) begin
+        gz_txn_entry late;
+        int index;
+        int failed;
+        late = late_waiting.pop_front();
+        late_of_content.delete(late.content);
+        failed = store({19'b0, late.runaway, late.signature}, late.content, late.runaway,
+                       late.signature, late.tokens, late.max_depth, late.count, index);
+        if (failed != 0) begin
+          for (int i = 0; i < int'(late.count); i++) drop(failed);
+          continue;
+        end
+        counters[TxnLate] = sat_inc32(counters[TxnLate]);
+        for (int i = 1; i < int'(late.count); i++)
+          counters[TxnKnown] = sat_inc32(counters[TxnKnown]);
+        matcher_records.push_back(matcher_record(SrcLateTxn, index, late.runaway));
+      end
+    endfunction
+
+    // A test that times a STORE close against the engine declares that it is decided while
+    // the late stores before it still wait, so it takes its place ahead of them.
+    function void expect_store_ahead(int close_number);
+      stores_ahead[close_number] = 1'b1;
     endfunction
 
     // A test that times its closes against the engine declares the job queue or ring drop
@@ -661,6 +732,8 @@ package gz_model_pkg;
     bit [31:0] trace_wmark;
     bit [31:0] sweep_ctrl;
     bit last_write_slverr;
+    bit write_slverr_known;  // cleared when the model cannot tell and follows the design
+    bit seen_write_slverr;  // pslverr_o of the write being applied
     bit reads_tracked;  // apb_read has been called: _HI words come from the holding register
     bit [31:0] holding;
     bit [63:0] timestamp_read;
@@ -707,6 +780,26 @@ package gz_model_pkg;
     int prev_id;
     int run_length;
     int run_entry;  // self-loop entry of the current run, -1 when its insert failed
+
+    // trace writer as seen at the AXI ports, by edge_count
+    int trace_outstanding;  // bursts with AW taken and no response
+    bit trace_aw_waiting;  // awvalid without awready before the last edge
+    bit trace_ever_enabled;
+    bit trace_idle_noted;  // TRACE_STATUS.idle seen with the writer disabled since then
+    bit trace_err;
+    bit trace_err_seen;
+    bit [1:0] trace_last_resp;
+    bit trace_issue_known;
+    bit trace_restart_pending;  // enabled with bursts in flight, offset zero once they respond
+    bit [31:0] trace_issue_end;  // buffer offset after the last burst issued
+    longint trace_aw_edge;
+    longint trace_b_edge;
+    longint trace_err_edge;
+    longint trace_clr_edge;
+    longint trace_rdptr_edge;
+    longint trace_enable_edge;
+    int trace_status_reads;
+    int trace_full_compared;
 
     // trigger
     longint unsigned fire_edges[$];
@@ -776,12 +869,30 @@ package gz_model_pkg;
       trace_wmark = 32'h800;
       sweep_ctrl = '0;
       last_write_slverr = 1'b0;
+      write_slverr_known = 1'b1;
       reads_tracked = 1'b0;
       holding = '0;
       timestamp_read = '0;
       evt_data_valid = 1'b0;
       timing_drops_allowed = 1'b0;
       copy_shadow();
+
+      trace_outstanding = 0;
+      trace_aw_waiting = 1'b0;
+      trace_ever_enabled = 1'b0;
+      trace_idle_noted = 1'b0;
+      trace_err = 1'b0;
+      trace_err_seen = 1'b0;
+      trace_last_resp = '0;
+      trace_issue_known = 1'b1;
+      trace_restart_pending = 1'b0;
+      trace_issue_end = '0;
+      trace_aw_edge = -100;
+      trace_b_edge = -100;
+      trace_err_edge = -100;
+      trace_clr_edge = -100;
+      trace_rdptr_edge = -100;
+      trace_enable_edge = -100;
 
       timestamp = '0;
       trig_q = 1'b0;
@@ -1075,6 +1186,11 @@ package gz_model_pkg;
       dir_index = txn.new_index;
       runaway   = txn.new_runaway;
       if (txn.new_txn) sources[SrcNewTxn] = 1'b1;
+      take_matcher_results();
+    endfunction
+
+    // Status, interrupt bits and late or saturation records of the matcher
+    function void take_matcher_results();
       if (txn.drop_seen) irq_status[IrqTxnDrop] = 1'b1;
       if (txn.dir_full) irq_status[IrqDirFull] = 1'b1;
       txn_sat  = txn.txn_sat;
@@ -1089,7 +1205,17 @@ package gz_model_pkg;
     endfunction
 
     function void txn_end_arm();
+      settle_matcher();
       txn.end_arm();
+    endfunction
+
+    // The engine has finished every job it was given, so waiting late stores take their
+    // places. Views of the transaction tables call this, and a test calls it only while no
+    // close is in flight.
+    function void settle_matcher();
+      if (txn.late_waiting.size() == 0) return;
+      txn.place_late_stores();
+      take_matcher_results();
     endfunction
 
     function void txn_clear();
@@ -1111,6 +1237,85 @@ package gz_model_pkg;
       exp_matcher_events.push_back(record);
       if (trace_ctrl[0]) evt_level_known = 1'b0;
       else evt_level++;
+    endfunction
+
+    // TRACE WRITER AT THE PORTS
+
+    // TRACE_BASE and TRACE_SIZE take writes only while the writer is disabled and idle.
+    // A burst in flight is seen at the ports. Records held by the writer are not, so after
+    // a disable the model follows the design until software has seen TRACE_STATUS.idle.
+    function bit trace_buffer_locked();
+      if (trace_ctrl[0] || trace_outstanding != 0 || trace_aw_waiting) return 1'b1;
+      if (!trace_ever_enabled || trace_idle_noted) return 1'b0;
+      write_slverr_known = 1'b0;
+      return seen_write_slverr;
+    endfunction
+
+    // Software read TRACE_STATUS.idle with the writer disabled; nothing is taken until enable
+    function void note_trace_idle();
+      if (!trace_ctrl[0]) trace_idle_noted = 1'b1;
+    endfunction
+
+    // AXI handshakes at this edge, after edge_inputs. The error follows the rule of
+    // TRACE_ERR_CLR, where a response after the write edge wins.
+    function void axi_edge(bit aw_valid, bit aw_ready, bit [47:0] aw_addr, bit [7:0] aw_len,
+                           bit b_fire, bit [1:0] b_resp);
+      if (aw_valid && !trace_aw_waiting) begin
+        trace_aw_edge = longint'(edge_count);
+        trace_issue_end = 32'((64'(aw_addr) - 64'(trace_base) + 64'(aw_len + 1) * 16) %
+                              64'(trace_size));
+        trace_issue_known = 1'b1;
+      end
+      if (aw_valid && aw_ready) trace_outstanding++;
+      trace_aw_waiting = aw_valid && !aw_ready;
+      if (b_fire) begin
+        if (trace_outstanding > 0) trace_outstanding--;
+        trace_b_edge = longint'(edge_count);
+        if (b_resp[1]) begin
+          if (trace_clr_edge != longint'(edge_count)) trace_err = 1'b1;
+          trace_err_seen = 1'b1;
+          trace_last_resp = b_resp;
+          trace_err_edge = longint'(edge_count);
+          trace_issue_known = 1'b0;
+        end
+      end
+      if (trace_restart_pending && trace_outstanding == 0 && !trace_aw_waiting) begin
+        trace_restart_pending = 1'b0;
+        trace_issue_known = 1'b1;
+        trace_issue_end = '0;
+      end
+    endfunction
+
+    function bit trace_quiet(longint since, int edges);
+      return longint'(edge_count) - since > longint'(edges);
+    endfunction
+
+    // TRACE_STATUS as read at this edge: idle, error, last error response and full. The
+    // specification does not time a response or a clear to the status, nor the write
+    // pointer against AW, so bits are compared only 4 edges clear of those events.
+    function bit [31:0] exp_trace_status();
+      bit [31:0] value;
+      value = '0;
+      value[0] = !trace_ever_enabled;
+      value[1] = trace_err;
+      value[3:2] = trace_last_resp;
+      value[4] = ((64'(trace_issue_end) + 16) % 64'(trace_size)) == 64'(trace_rdptr);
+      return value;
+    endfunction
+
+    function bit [31:0] trace_status_mask();
+      bit [31:0] mask;
+      bit quiet;
+      mask = 32'hFFFF_FFE0;
+      if (!trace_ever_enabled || trace_outstanding != 0 || trace_aw_waiting) mask[0] = 1'b1;
+      quiet = trace_quiet(trace_err_edge, 4) && trace_quiet(trace_clr_edge, 4);
+      if (quiet) mask[1] = 1'b1;
+      if (quiet && (trace_err || !trace_err_seen)) mask[3:2] = 2'b11;
+      if (quiet && !trace_err && trace_ctrl[0] && trace_issue_known && trace_outstanding == 0 &&
+          !trace_aw_waiting && trace_quiet(trace_aw_edge, 4) && trace_quiet(trace_b_edge, 4) &&
+          trace_quiet(trace_rdptr_edge, 4) && trace_quiet(trace_enable_edge, 4))
+        mask[4] = 1'b1;
+      return mask;
     endfunction
 
     // APB WRITES
@@ -1153,8 +1358,8 @@ package gz_model_pkg;
       case (a)
         RegIdleCfg: return merged[9:0] < 2;
         RegCompCfg: return merged[3:0] < 2 || merged[3:0] > 8;
-        RegTraceSize: return trace_ctrl[0] || merged[3:0] != 0 || merged < 256;
-        RegTraceBaseLo, RegTraceBaseHi: return trace_ctrl[0];
+        RegTraceSize: return merged[3:0] != 0 || merged < 256 || trace_buffer_locked();
+        RegTraceBaseLo, RegTraceBaseHi: return trace_buffer_locked();
         default: return 1'b0;
       endcase
     endfunction
@@ -1171,6 +1376,7 @@ package gz_model_pkg;
       bit [31:0] merged;
       bit [31:0] set_bits;
       a = {addr[11:2], 2'b00};
+      write_slverr_known = 1'b1;
       last_write_slverr = exp_write_slverr(a, data, strb);
       if (last_write_slverr) return;
       merged   = merge(register_value(a), data, strb);
@@ -1201,11 +1407,27 @@ package gz_model_pkg;
         RegPreFlags: pre_flags = merged & 32'h3;
         RegPreCountLo: pre_count[31:0] = merged;
         RegPreCountHi: pre_count[47:32] = merged[15:0];
-        RegTraceCtrl: trace_ctrl = merged & 32'h1;
+        RegTraceCtrl: begin
+          if (merged[0] && !trace_ctrl[0]) begin
+            // the buffer starts over once every burst in flight has responded
+            trace_enable_edge = longint'(edge_count);
+            trace_restart_pending = trace_outstanding != 0 || trace_aw_waiting;
+            trace_issue_known = !trace_restart_pending;
+            trace_issue_end = '0;
+          end
+          if (merged[0]) begin
+            trace_ever_enabled = 1'b1;
+            trace_idle_noted   = 1'b0;
+          end
+          trace_ctrl = merged & 32'h1;
+        end
         RegTraceBaseLo: trace_base[31:0] = merged & 32'hFFFF_FFF0;
         RegTraceBaseHi: trace_base[47:32] = merged[15:0];
         RegTraceSize: trace_size = merged;
-        RegTraceRdptr: trace_rdptr = merged;
+        RegTraceRdptr: begin
+          trace_rdptr = merged;
+          trace_rdptr_edge = longint'(edge_count);
+        end
         RegTraceWmark: trace_wmark = merged;
         RegSweepCtrl: sweep_ctrl = merged & 32'h3;
         default: ;
@@ -1234,7 +1456,7 @@ package gz_model_pkg;
         CmdEvtPop: allowed = !trace_ctrl[0] && !(evt_level_known && evt_level == 0);
         CmdSweepStart: allowed = state_before != StDraining && !sweep_busy && trace_ctrl[0];
         CmdSweepCancel: allowed = sweep_busy;
-        CmdTraceErrClr: allowed = trace_error;
+        CmdTraceErrClr: allowed = trace_error || trace_err;
         default: allowed = 1'b0;
       endcase
       if (!allowed) begin
@@ -1283,7 +1505,11 @@ package gz_model_pkg;
           if (evt_level_known) evt_level--;
           evt_data_valid = 1'b1;
         end
-        CmdTraceErrClr: trace_error = 1'b0;
+        CmdTraceErrClr: begin
+          trace_error = 1'b0;
+          trace_err = 1'b0;
+          trace_clr_edge = longint'(edge_count);
+        end
         default: ;
       endcase
     endfunction
@@ -1383,6 +1609,7 @@ package gz_model_pkg;
 
     // Directory entry at index, null when the entry is not valid
     function bit get_dir(int index, output gz_txn_entry entry);
+      settle_matcher();
       entry = null;
       if (!txn.entries.exists(index)) return 1'b0;
       entry = txn.entries[index];
@@ -1394,6 +1621,7 @@ package gz_model_pkg;
                            output int owner);
       gz_txn_entry entry;
       int first;
+      settle_matcher();
       foreach (tokens[i]) tokens[i] = '0;
       next  = 0;
       owner = -1;
@@ -1552,6 +1780,7 @@ package gz_model_pkg;
     function bit [31:0] exp_reg(bit [11:0] addr);
       bit [11:0] a;
       a = {addr[11:2], 2'b00};
+      settle_matcher();
       if (reads_tracked && is_hi_word(a)) return holding;
       return register_value(a);
     endfunction
@@ -1693,10 +1922,12 @@ package gz_model_pkg;
     endfunction
 
     function int txn_used();
+      settle_matcher();
       return txn.dir.used;
     endfunction
 
     function int pool_free();
+      settle_matcher();
       return PoolChunks - txn.chunks_used;
     endfunction
   endclass
@@ -1753,6 +1984,7 @@ package gz_model_pkg;
       seen_text = record_text(dut_record);
       matcher_record = (dut_record[121:116] == '0) && (dut_record[123:122] != '0);
       if (matcher_record) begin
+        model.settle_matcher();
         if (model.exp_matcher_events.size() == 0) begin
           fail($sformatf("event %0d: unexpected matcher record %s", events_checked, seen_text));
           return;
@@ -1776,6 +2008,7 @@ package gz_model_pkg;
 
     // Expected records the design has not delivered yet
     function void check_events_drained();
+      model.settle_matcher();
       if (model.exp_events.size() != 0) begin
         string oldest;
         oldest = record_text(model.exp_events[0]);
@@ -1945,6 +2178,7 @@ package gz_model_pkg;
       longint unsigned closes;
       int chunk_sum;
       gz_txn_model txn;
+      model.settle_matcher();
       txn = model.txn;
       count_sum = 0;
       chunk_sum = 0;
@@ -1978,8 +2212,7 @@ package gz_model_pkg;
       end
     endfunction
 
-    // TBL_DATA0 to 7 after a directory read; the head chunk is compared while no late store
-    // has taken chunks
+    // TBL_DATA0 to 7 after a directory read
     function void check_dir_entry(int index, bit [31:0] tbl_data[8]);
       bit [31:0] expected[8];
       bit [31:0] seen[8];
@@ -1991,7 +2224,7 @@ package gz_model_pkg;
         expected[0] = entry.signature[31:0];
         expected[1] = 32'(entry.signature[43:32]);
         expected[2] = {1'b1, entry.runaway, 6'b0, 8'(entry.tokens.size() - 1), 16'b0};
-        expected[2][10:0] = model.txn.heads_exact ? 11'(entry.head) : tbl_data[2][10:0];
+        expected[2][10:0] = 11'(entry.head);
         expected[3] = entry.count[31:0];
         expected[4] = 32'(entry.count[47:32]);
       end
@@ -2005,7 +2238,7 @@ package gz_model_pkg;
       bit [15:0] tokens[4];
       int next;
       int owner;
-      if (!model.get_chunk(index, tokens, next, owner) || !model.txn.heads_exact) return;
+      if (!model.get_chunk(index, tokens, next, owner)) return;
       entries_checked++;
       seen = tbl_data;
       foreach (expected[i]) expected[i] = '0;
