@@ -17,5 +17,7 @@ rtl/lat/gz_lat_hist.sv
 rtl/lat/gz_lat_stats.sv
 rtl/lat/gz_lat_evfifo.sv
 rtl/lat/gz_lat_trig.sv
+rtl/lat/gz_lat_regs_cfg.sv
+rtl/lat/gz_lat_regs_stat.sv
 rtl/lat/gz_lat_regs.sv
 rtl/lat/gz_lat.sv
