@@ -2,32 +2,32 @@
 module gz_lat_port
   import gz_lat_pkg::*;
 #(
-    parameter int unsigned IdW = 12,
+    parameter int unsigned IdW   = 12,
     parameter int unsigned AddrW = 52
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           req_valid_i,
-    input  logic                           req_ready_i,
-    input  logic [IdW-1:0]                 req_id_i,
-    input  logic [OpcodeW-1:0]             req_opcode_i,
-    input  logic [AddrW-1:0]               req_addr_i,
-    input  logic                           rsp0_valid_i,
-    input  logic                           rsp0_ready_i,
-    input  logic [IdW-1:0]                 rsp0_id_i,
-    input  logic [1:0]                     rsp0_kind_i,
-    input  logic                           rsp1_valid_i,
-    input  logic                           rsp1_ready_i,
-    input  logic [IdW-1:0]                 rsp1_id_i,
-    input  logic [1:0]                     rsp1_kind_i,
-    input  run_state_e                     run_state_i,
-    input  logic [Opcodes-1:0][ClassW-1:0] class_map_i,
-    input  logic [SettleW-1:0]             settle_i,
-    output lat_req_t                       req_o,
-    output lat_rsp_t                       rsp0_o,
-    output lat_rsp_t                       rsp1_o,
-    output logic [TsW-1:0]                 now_o,
-    output logic                           settling_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 req_valid_i,
+    input  logic                                 req_ready_i,
+    input  logic       [    IdW-1:0]             req_id_i,
+    input  logic       [OpcodeW-1:0]             req_opcode_i,
+    input  logic       [  AddrW-1:0]             req_addr_i,
+    input  logic                                 rsp0_valid_i,
+    input  logic                                 rsp0_ready_i,
+    input  logic       [    IdW-1:0]             rsp0_id_i,
+    input  logic       [        1:0]             rsp0_kind_i,
+    input  logic                                 rsp1_valid_i,
+    input  logic                                 rsp1_ready_i,
+    input  logic       [    IdW-1:0]             rsp1_id_i,
+    input  logic       [        1:0]             rsp1_kind_i,
+    input  run_state_e                           run_state_i,
+    input  logic       [Opcodes-1:0][ClassW-1:0] class_map_i,
+    input  logic       [SettleW-1:0]             settle_i,
+    output lat_req_t                             req_o,
+    output lat_rsp_t                             rsp0_o,
+    output lat_rsp_t                             rsp1_o,
+    output logic       [    TsW-1:0]             now_o,
+    output logic                                 settling_o
 );
 
   `include "gz_assert.svh"
@@ -148,8 +148,8 @@ module gz_lat_port
   `GZ_ASSERT_INIT(a_addr_width, AddrW >= 1 && AddrW <= AddrMaxW)
 
   `GZ_ASSERT(a_now_counts, now_o == $past(now_o) + TsW'(1) || !$past(rst_ni))
-  `GZ_ASSERT(a_settle_counts, settle_cnt_q == SettleMax || settle_cnt_q == $past(settle_cnt_q) +
-                              SettleW'(1) || !$past(rst_ni))
+  `GZ_ASSERT(a_settle_counts, settle_cnt_q == SettleMax || settle_cnt_q == $past(settle_cnt_q)
+             + SettleW'(1) || !$past(rst_ni))
   `GZ_ASSERT(a_settle_holds, $past(settle_cnt_q) == SettleMax |-> settle_cnt_q == SettleMax)
   `GZ_ASSERT_KNOWN_IF(a_req_known, req_o, req_o.valid)
   `GZ_ASSERT_KNOWN_IF(a_rsp0_known, rsp0_o, rsp0_o.valid)
