@@ -22,8 +22,6 @@ module gz_lat_regs_stat
   `include "gz_assert.svh"
 
   localparam int unsigned WordW = 32;
-  localparam int unsigned Blocks = Classes + 1;  // the classes, then the totals
-  localparam int unsigned BlockW = $clog2(Blocks);
 
   typedef logic [WordW-1:0] word_t;
 
@@ -50,21 +48,19 @@ module gz_lat_regs_stat
   logic              class_sel;
   logic              total_sel;
   logic              cnt_sel;
-  logic [BlockW-1:0] block;
+  logic [ClassW-1:0] cls;
   logic [       3:0] word;
 
   assign class_sel = addr_i >= RegClassStat0 && addr_i < RegTotalStat;
   assign total_sel = addr_i >= RegTotalStat && addr_i < RegUntracked;
   assign cnt_sel = addr_i >= RegUntracked && addr_i <= RegTimestampHi;
-  assign block = total_sel ? BlockW'(Classes) : BlockW'(addr_i[8:6]);
+  assign cls = addr_i[8:6];
   assign word = addr_i[5:2];
 
   // STATISTICS BLOCK
-  lat_stat_t [Blocks-1:0] blocks;
-  lat_stat_t              stat;
+  lat_stat_t stat;
 
-  assign blocks = {total_stat_i, class_stat_i};
-  assign stat   = blocks[block];
+  assign stat = total_sel ? total_stat_i : class_stat_i[cls];
 
   // HOLDING REGISTER
   // A LO read loads the matching HI word, and every HI word reads the register.
