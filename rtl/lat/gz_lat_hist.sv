@@ -153,7 +153,8 @@ module gz_lat_hist
 
   // READ COPY
   // Written with the counts, read only by the register file. A write at the
-  // read edge to the read bin is taken from the write port.
+  // read edge to the read bin is taken from the write port, even when a CLEAR
+  // at that edge drops it, so a read returns the bins as they stood before.
   logic [CntW-1:0] rd_ram_data;
   logic            rd_q;
   logic            rd_bin_valid_q;
@@ -184,7 +185,7 @@ module gz_lat_hist
       rd_q <= rd_i;
       if (rd_i) begin
         rd_bin_valid_q <= bin_valid_q[rd_idx_i];
-        rd_bypass_q    <= we && (waddr == rd_idx_i);
+        rd_bypass_q    <= s2_valid_q && (waddr == rd_idx_i);
       end
     end
   end

@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/lat/gz_lat_pkg.sv
+rtl/common/gz_rf_1r1w.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/lat/gz_lat_hist.sv
+dv/lat/unit/hist/tb_lat_hist.sv
