@@ -19,8 +19,8 @@ module tb_lat_hist;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int cyc = 0;
-  int errors = 0;
+  int cyc;
+  int errors;
   string test_name;
 
   always #5 clk = !clk;
@@ -260,6 +260,8 @@ module tb_lat_hist;
 
   initial begin
     int seed;
+    errors = 0;
+    cyc = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "mix";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     clear_pct = 0;
