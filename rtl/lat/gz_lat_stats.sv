@@ -66,6 +66,25 @@ module gz_lat_stats
     logic [HistIdxW-1:0] idx;
   } bin_inc_t;
 
+  // Increments of one class, or of the block total, at one edge
+  typedef struct packed {
+    logic [1:0]      done;       // completions of rsp0 and rsp1
+    logic [1:0]      errors;
+    logic [1:0]      retries;
+    logic            abandoned;
+    logic            request;
+    logic [StampW:0] lat_sum;
+  } stat_inc_t;
+
+  typedef struct packed {
+    logic       untracked;
+    logic       duplicates;
+    logic [1:0] orphans;
+    logic [1:0] stale;
+    logic [1:0] unmatched;
+    logic       timeout;
+  } block_inc_t;
+
   // SATURATING ADDS
   function automatic logic [BigW-1:0] big_add(input logic [BigW-1:0] value, input logic [1:0] inc);
     logic [BigW:0] sum;
@@ -79,11 +98,23 @@ module gz_lat_stats
     return sum[CntW] ? CntMax : sum[CntW-1:0];
   endfunction
 
+  // The sum is a carry select: the low half takes the add, and the high half
+  // picks itself, plus one or plus two, so no carry ripples through 64 bits.
   function automatic logic [SumW-1:0] sum_add(input logic [SumW-1:0] value,
                                               input logic [StampW:0] inc);
-    logic [SumW:0] sum;
-    sum = {1'b0, value} + (SumW + 1)'(inc);
-    return sum[SumW] ? SumMax : sum[SumW-1:0];
+    logic [     StampW+1:0] low;
+    logic [  SumW-StampW:0] high1;
+    logic [  SumW-StampW:0] high2;
+    logic [SumW-StampW-1:0] high;
+    high  = value[SumW-1:StampW];
+    low   = {2'b00, value[StampW-1:0]} + {1'b0, inc};
+    high1 = {1'b0, high} + (SumW - StampW + 1)'(1);
+    high2 = {1'b0, high} + (SumW - StampW + 1)'(2);
+    case (low[StampW+1:StampW])
+      2'd0:    return {high, low[StampW-1:0]};
+      2'd1:    return high1[SumW-StampW] ? SumMax : {high1[SumW-StampW-1:0], low[StampW-1:0]};
+      default: return high2[SumW-StampW] ? SumMax : {high2[SumW-StampW-1:0], low[StampW-1:0]};
+    endcase
   endfunction
 
   // CLEAR HISTORY
@@ -289,20 +320,97 @@ module gz_lat_stats
     end
   end
 
-  // STAGE 7: PAIR SUMS AND BIN INDEX
-  // Both completions of an edge can fall into one class, so their sum, the
-  // smaller and the larger are formed here, a cycle ahead of the accumulate.
-  rsp_evt_t [       1:0] rsp7_q;
-  req_evt_t              req7_q;
-  logic                  tmo7_q;
-  logic     [  StampW:0] pair_sum7_q;
-  logic     [StampW-1:0] pair_min7_q;
-  logic     [StampW-1:0] pair_max7_q;
-  bin_inc_t [       1:0] bin_d;
-  bin_inc_t [       1:0] bin7_q;
-  logic                  lat0_lower;
+  // STAGE 7: INCREMENTS AND BIN INDEX
+  // Both completions of an edge can fall into one class. Their sum, the
+  // smaller and the larger, and the increment of every class are registered
+  // here, so the accumulate edge has only the adds.
+  stat_inc_t  [Classes-1:0]             cls_inc_d;
+  stat_inc_t  [Classes-1:0]             cls_inc7_q;
+  stat_inc_t                            total_inc_d;
+  stat_inc_t                            total_inc7_q;
+  block_inc_t                           block_inc_d;
+  block_inc_t                           block_inc7_q;
+  logic       [        1:0]             done6;
+  logic       [   StampW:0]             pair_sum;
+  logic       [ StampW-1:0]             pair_min;
+  logic       [ StampW-1:0]             pair_max;
+  logic       [        1:0][StampW-1:0] lat7_q;
+  logic       [ StampW-1:0]             pair_min7_q;
+  logic       [ StampW-1:0]             pair_max7_q;
+  bin_inc_t   [        1:0]             bin_d;
+  bin_inc_t   [        1:0]             bin7_q;
 
-  assign lat0_lower = rsp6_q[0].latency < rsp6_q[1].latency;
+  function automatic logic [StampW:0] pick_sum(
+      input logic [1:0] hit, input logic [1:0][StampW-1:0] lat, input logic [StampW:0] pair);
+    case (hit)
+      2'b01:   return {1'b0, lat[0]};
+      2'b10:   return {1'b0, lat[1]};
+      2'b11:   return pair;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [StampW-1:0] pick_one(
+      input logic [1:0] hit, input logic [1:0][StampW-1:0] lat, input logic [StampW-1:0] pair);
+    case (hit)
+      2'b01:   return lat[0];
+      2'b10:   return lat[1];
+      default: return pair;
+    endcase
+  endfunction
+
+  always_comb begin
+    logic [1:0][StampW-1:0] lat6;
+    logic [1:0]             error6;
+    logic [1:0]             retry6;
+    logic                   req_live6;
+
+    for (int i = 0; i < 2; i++) begin
+      lat6[i]   = rsp6_q[i].latency;
+      done6[i]  = rsp6_q[i].live && rsp6_q[i].done && !clear_i;
+      error6[i] = rsp6_q[i].live && rsp6_q[i].error && !clear_i;
+      retry6[i] = rsp6_q[i].live && rsp6_q[i].retry && !clear_i;
+    end
+    req_live6 = req6_q.live && !clear_i;
+
+    pair_sum  = {1'b0, lat6[0]} + {1'b0, lat6[1]};
+    pair_min  = (lat6[0] < lat6[1]) ? lat6[0] : lat6[1];
+    pair_max  = (lat6[0] < lat6[1]) ? lat6[1] : lat6[0];
+
+    for (int c = 0; c < Classes; c++) begin
+      for (int i = 0; i < 2; i++) begin
+        cls_inc_d[c].done[i] = done6[i] && (rsp6_q[i].cls == ClassW'(c));
+      end
+      cls_inc_d[c].errors = 2'(error6[0] && (rsp6_q[0].cls == ClassW'(c)))
+                          + 2'(error6[1] && (rsp6_q[1].cls == ClassW'(c)));
+      cls_inc_d[c].retries = 2'(retry6[0] && (rsp6_q[0].cls == ClassW'(c)))
+                           + 2'(retry6[1] && (rsp6_q[1].cls == ClassW'(c)));
+      cls_inc_d[c].abandoned = req_live6 && req6_q.takeover && (req6_q.old_cls == ClassW'(c));
+      cls_inc_d[c].request = req_live6 && req6_q.taken && (req6_q.cls == ClassW'(c));
+      cls_inc_d[c].lat_sum = pick_sum(cls_inc_d[c].done, lat6, pair_sum);
+    end
+
+    total_inc_d.done = done6;
+    total_inc_d.errors = 2'(error6[0]) + 2'(error6[1]);
+    total_inc_d.retries = 2'(retry6[0]) + 2'(retry6[1]);
+    total_inc_d.abandoned = req_live6 && req6_q.dup;
+    total_inc_d.request = req_live6 && req6_q.taken;
+    total_inc_d.lat_sum = pick_sum(done6, lat6, pair_sum);
+
+    block_inc_d.untracked = req_live6 && req6_q.full;
+    block_inc_d.duplicates = req_live6 && req6_q.dup;
+    block_inc_d.orphans = '0;
+    block_inc_d.stale = '0;
+    block_inc_d.unmatched = '0;
+    for (int i = 0; i < 2; i++) begin
+      logic live;
+      live = rsp6_q[i].live && !clear_i;
+      block_inc_d.orphans += 2'(live && rsp6_q[i].orphan);
+      block_inc_d.stale += 2'(live && rsp6_q[i].stale);
+      block_inc_d.unmatched += 2'(live && rsp6_q[i].unmatched);
+    end
+    block_inc_d.timeout = tmo_i.valid && tmo_i.armed && !tmo_kill;
+  end
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -334,25 +442,24 @@ module gz_lat_stats
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp7_q      <= '0;
-      req7_q      <= '0;
-      tmo7_q      <= 1'b0;
-      pair_sum7_q <= '0;
-      pair_min7_q <= '0;
-      pair_max7_q <= '0;
-      bin7_q      <= '0;
+      cls_inc7_q   <= '0;
+      total_inc7_q <= '0;
+      block_inc7_q <= '0;
+      bin7_q       <= '0;
     end else begin
-      rsp7_q <= rsp6_q;
-      req7_q <= req6_q;
-      for (int i = 0; i < 2; i++) begin
-        rsp7_q[i].live <= rsp6_q[i].live && !clear_i;
-      end
-      req7_q.live <= req6_q.live && !clear_i;
-      tmo7_q      <= tmo_i.valid && tmo_i.armed && !tmo_kill;
-      pair_sum7_q <= {1'b0, rsp6_q[0].latency} + {1'b0, rsp6_q[1].latency};
-      pair_min7_q <= lat0_lower ? rsp6_q[0].latency : rsp6_q[1].latency;
-      pair_max7_q <= lat0_lower ? rsp6_q[1].latency : rsp6_q[0].latency;
-      bin7_q      <= bin_d;
+      cls_inc7_q   <= cls_inc_d;
+      total_inc7_q <= total_inc_d;
+      block_inc7_q <= block_inc_d;
+      bin7_q       <= bin_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|done6) begin
+      lat7_q[0]   <= rsp6_q[0].latency;
+      lat7_q[1]   <= rsp6_q[1].latency;
+      pair_min7_q <= pair_min;
+      pair_max7_q <= pair_max;
     end
   end
 
@@ -364,117 +471,53 @@ module gz_lat_stats
   lat_block_cnt_t               block_q;
   lat_block_cnt_t               block_d;
   lat_stat_t                    stat_zero;
-  logic           [        1:0] compl8;  // live completions per channel
-  logic           [        1:0] error8;
-  logic           [        1:0] retry8;
-  logic                         req_live8;
+
+  function automatic lat_stat_t stat_update(
+      input lat_stat_t stat, input stat_inc_t inc, input logic [1:0][StampW-1:0] lat,
+      input logic [StampW-1:0] lo_pair, input logic [StampW-1:0] hi_pair);
+    lat_stat_t next;
+    logic [StampW-1:0] lo;
+    logic [StampW-1:0] hi;
+    lo = pick_one(inc.done, lat, lo_pair);
+    hi = pick_one(inc.done, lat, hi_pair);
+    next = stat;
+    next.compl = big_add(stat.compl, 2'(inc.done[0]) + 2'(inc.done[1]));
+    next.lat_sum = sum_add(stat.lat_sum, inc.lat_sum);
+    if ((|inc.done) && (lo < stat.lat_min)) begin
+      next.lat_min = lo;
+    end
+    if ((|inc.done) && (hi > stat.lat_max)) begin
+      next.lat_max = hi;
+    end
+    next.errors = cnt_add(stat.errors, inc.errors);
+    next.retries = cnt_add(stat.retries, inc.retries);
+    next.abandoned = cnt_add(stat.abandoned, 2'(inc.abandoned));
+    next.requests = big_add(stat.requests, 2'(inc.request));
+    return next;
+  endfunction
 
   always_comb begin
     stat_zero = '0;
     stat_zero.lat_min = StampMax;
-    for (int i = 0; i < 2; i++) begin
-      compl8[i] = rsp7_q[i].live && rsp7_q[i].done;
-      error8[i] = rsp7_q[i].live && rsp7_q[i].error;
-      retry8[i] = rsp7_q[i].live && rsp7_q[i].retry;
-    end
-    req_live8 = req7_q.live;
-  end
 
-  // Latency sum, minimum and maximum of the completions selected by hit.
-  function automatic logic [StampW:0] pick_sum(input logic [1:0] hit, input logic [StampW-1:0] lat0,
-                                               input logic [StampW-1:0] lat1,
-                                               input logic [StampW:0] pair);
-    case (hit)
-      2'b01:   return {1'b0, lat0};
-      2'b10:   return {1'b0, lat1};
-      2'b11:   return pair;
-      default: return '0;
-    endcase
-  endfunction
-
-  function automatic logic [StampW-1:0] pick_one(
-      input logic [1:0] hit, input logic [StampW-1:0] lat0, input logic [StampW-1:0] lat1,
-      input logic [StampW-1:0] pair);
-    case (hit)
-      2'b01:   return lat0;
-      2'b10:   return lat1;
-      default: return pair;
-    endcase
-  endfunction
-
-  always_comb begin
     for (int c = 0; c < Classes; c++) begin
-      logic [1:0] hit;
-      logic [1:0] err;
-      logic [1:0] rty;
-      logic [StampW-1:0] lo;
-      logic [StampW-1:0] hi;
-      for (int i = 0; i < 2; i++) begin
-        hit[i] = compl8[i] && (rsp7_q[i].cls == ClassW'(c));
-        err[i] = error8[i] && (rsp7_q[i].cls == ClassW'(c));
-        rty[i] = retry8[i] && (rsp7_q[i].cls == ClassW'(c));
-      end
-      lo = pick_one(hit, rsp7_q[0].latency, rsp7_q[1].latency, pair_min7_q);
-      hi = pick_one(hit, rsp7_q[0].latency, rsp7_q[1].latency, pair_max7_q);
-
-      cls_d[c] = cls_q[c];
-      cls_d[c].compl = big_add(cls_q[c].compl, 2'(hit[0]) + 2'(hit[1]));
-      cls_d[c].lat_sum = sum_add(cls_q[c].lat_sum,
-                                 pick_sum(hit, rsp7_q[0].latency, rsp7_q[1].latency, pair_sum7_q));
-      if ((|hit) && (lo < cls_q[c].lat_min)) begin
-        cls_d[c].lat_min = lo;
-      end
-      if ((|hit) && (hi > cls_q[c].lat_max)) begin
-        cls_d[c].lat_max = hi;
-      end
-      cls_d[c].errors = cnt_add(cls_q[c].errors, 2'(err[0]) + 2'(err[1]));
-      cls_d[c].retries = cnt_add(cls_q[c].retries, 2'(rty[0]) + 2'(rty[1]));
-      cls_d[c].abandoned = cnt_add(
-          cls_q[c].abandoned, 2'(req_live8 && req7_q.takeover && (req7_q.old_cls == ClassW'(c))));
-      cls_d[c].requests =
-          big_add(cls_q[c].requests, 2'(req_live8 && req7_q.taken && (req7_q.cls == ClassW'(c))));
+      cls_d[c] = stat_update(cls_q[c], cls_inc7_q[c], lat7_q, pair_min7_q, pair_max7_q);
       if (clear_i) begin
         cls_d[c] = stat_zero;
       end
     end
 
-    begin : b_total
-      logic [StampW-1:0] lo;
-      logic [StampW-1:0] hi;
-      lo = pick_one(compl8, rsp7_q[0].latency, rsp7_q[1].latency, pair_min7_q);
-      hi = pick_one(compl8, rsp7_q[0].latency, rsp7_q[1].latency, pair_max7_q);
-      total_d = total_q;
-      total_d.compl = big_add(total_q.compl, 2'(compl8[0]) + 2'(compl8[1]));
-      total_d.lat_sum = sum_add(
-          total_q.lat_sum, pick_sum(compl8, rsp7_q[0].latency, rsp7_q[1].latency, pair_sum7_q));
-      if ((|compl8) && (lo < total_q.lat_min)) begin
-        total_d.lat_min = lo;
-      end
-      if ((|compl8) && (hi > total_q.lat_max)) begin
-        total_d.lat_max = hi;
-      end
-      total_d.errors = cnt_add(total_q.errors, 2'(error8[0]) + 2'(error8[1]));
-      total_d.retries = cnt_add(total_q.retries, 2'(retry8[0]) + 2'(retry8[1]));
-      total_d.abandoned = cnt_add(total_q.abandoned, 2'(req_live8 && req7_q.dup));
-      total_d.requests = big_add(total_q.requests, 2'(req_live8 && req7_q.taken));
-      if (clear_i) begin
-        total_d = stat_zero;
-      end
+    total_d = stat_update(total_q, total_inc7_q, lat7_q, pair_min7_q, pair_max7_q);
+    if (clear_i) begin
+      total_d = stat_zero;
     end
 
-    block_d.untracked = cnt_add(block_q.untracked, 2'(req_live8 && req7_q.full));
-    block_d.duplicates = cnt_add(block_q.duplicates, 2'(req_live8 && req7_q.dup));
-    block_d.orphans = cnt_add(
-      block_q.orphans,
-      2'(rsp7_q[0].live && rsp7_q[0].orphan) + 2'(rsp7_q[1].live && rsp7_q[1].orphan)
-    );
-    block_d.stale = cnt_add(block_q.stale, 2'(rsp7_q[0].live && rsp7_q[0].stale) +
-                            2'(rsp7_q[1].live && rsp7_q[1].stale));
-    block_d.unmatched = cnt_add(
-      block_q.unmatched,
-      2'(rsp7_q[0].live && rsp7_q[0].unmatched) + 2'(rsp7_q[1].live && rsp7_q[1].unmatched)
-    );
-    block_d.timeouts = cnt_add(block_q.timeouts, 2'(tmo7_q));
+    block_d.untracked = cnt_add(block_q.untracked, 2'(block_inc7_q.untracked));
+    block_d.duplicates = cnt_add(block_q.duplicates, 2'(block_inc7_q.duplicates));
+    block_d.orphans = cnt_add(block_q.orphans, block_inc7_q.orphans);
+    block_d.stale = cnt_add(block_q.stale, block_inc7_q.stale);
+    block_d.unmatched = cnt_add(block_q.unmatched, block_inc7_q.unmatched);
+    block_d.timeouts = cnt_add(block_q.timeouts, 2'(block_inc7_q.timeout));
     if (clear_i) begin
       block_d = '0;
     end
@@ -555,6 +598,10 @@ module gz_lat_stats
   `GZ_ASSERT_INIT(a_cnt_sat, cnt_add(CntMax - CntW'(1), 2'd2) == CntMax)
   `GZ_ASSERT_INIT(a_sum_sat, sum_add(SumMax - SumW'(5), {1'b1, StampMax}) == SumMax)
   `GZ_ASSERT_INIT(a_sum_exact, sum_add(SumW'(1), {1'b1, StampMax}) == SumW'(2) << StampW)
+  `GZ_ASSERT_INIT(a_sum_carry2, sum_add({32'h0000_0005, StampMax}, {1'b1, StampMax}
+                  ) == {32'h0000_0007, StampMax - StampW'(1)})
+  `GZ_ASSERT_INIT(a_sum_sat1, sum_add({{(SumW - StampW) {1'b1}}, StampW'(0)}, {1'b1, StampW'(0)}
+                  ) == SumMax)
 
   `GZ_ASSERT_KNOWN_IF(a_upd_known, count_upd_i, 1'b1)
   `GZ_ASSERT_KNOWN_IF(a_rsp0_known, {rsp0_res_i.armed, rsp0_res_i.kind, rsp0_res_i.outcome,
@@ -577,10 +624,13 @@ module gz_lat_stats
       a_latency_nonzero,
       rsp0_res_i.valid && (rsp0_res_i.outcome == RSP_HIT) && ((rsp0_res_i.kind == RSP_DONE) || (rsp0_res_i.kind == RSP_ERROR)) |-> rsp0_res_i.latency != '0)
   `GZ_ASSERT(a_min_max, total_q.compl != '0 |-> total_q.lat_min <= total_q.lat_max)
+  `GZ_ASSERT(
+      a_class_sum,
+      total_inc7_q.lat_sum == cls_inc7_q[0].lat_sum + cls_inc7_q[1].lat_sum + cls_inc7_q[2].lat_sum + cls_inc7_q[3].lat_sum + cls_inc7_q[4].lat_sum + cls_inc7_q[5].lat_sum + cls_inc7_q[6].lat_sum + cls_inc7_q[7].lat_sum)
   `GZ_ASSERT(a_clear_zero, clear_i |=> total_q.compl == '0 && block_q == '0)
   `GZ_ASSERT(a_hist_hold, !hist_rd_q |=> $stable(hist_rdata_o))
 
-  `GZ_COVER(c_same_class, compl8 == 2'b11 && rsp7_q[0].cls == rsp7_q[1].cls)
+  `GZ_COVER(c_same_class, cls_inc7_q[0].done == 2'b11)
   `GZ_COVER(c_limit, limit_cross)
   `GZ_COVER(c_kill, (|clear_hist_q) && rsp0_res_i.valid && rsp0_res_i.armed)
   `GZ_COVER(c_slow_both, slow_q == 2'b11)
