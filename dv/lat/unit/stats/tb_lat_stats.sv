@@ -250,18 +250,20 @@ module tb_lat_stats;
   endfunction
 
   // STIMULUS STATE
-  int   clear_pmil;  // CLEAR chance per thousand cycles
-  int   run_pmil;  // run state change chance per thousand cycles
-  int   rsp_pct;
-  int   req_pct;
-  int   alloc_pct;
-  int   retire_pct;
-  int   read_pct;
-  int   same_class_pct;
-  logic traffic_on;
-  int   quiet_left;  // cycles with no traffic around a configuration change
-  int   read_block;  // no CLEAR while a bin read is in flight
-  int   sweep_idx;  // bin of the sweep, -1 when idle
+  int           clear_pmil;  // CLEAR chance per thousand cycles
+  int           run_pmil;  // run state change chance per thousand cycles
+  int           rsp_pct;
+  int           req_pct;
+  int           alloc_pct;
+  int           retire_pct;
+  int           read_pct;
+  int           same_class_pct;
+  logic         traffic_on;
+  int           quiet_left;  // cycles with no traffic around a configuration change
+  int           read_block;  // no CLEAR while a bin read is in flight
+  int           sweep_idx;  // bin of the sweep, -1 when idle
+  logic         direct_valid;  // directed responses for the next cycle
+  lat_rsp_res_t direct_rsp                                                          [2];
 
   // Latencies around bin edges, thresholds and the top of the range
   function automatic logic [StampW-1:0] rand_latency(int cls);
@@ -566,6 +568,13 @@ module tb_lat_stats;
       tmo.slot  <= SlotMaxW'($urandom);
       tmo.cls   <= ClassW'($urandom);
       tmo.age   <= $urandom;
+    end else if (direct_valid) begin
+      count_upd <= '0;
+      rsp0_res  <= direct_rsp[0];
+      rsp1_res  <= direct_rsp[1];
+      req_res   <= '0;
+      tmo       <= '0;
+      direct_valid = 1'b0;
     end else begin
       count_upd <= '0;
       rsp0_res  <= '0;
@@ -608,6 +617,82 @@ module tb_lat_stats;
     repeat (4) @(posedge clk);
   endtask
 
+  // A bin cannot be counted to 2^32 in simulation, so after one completion on
+  // each channel this writes counts near the top straight into the RAM models
+  // of both channels, then reads the saturated sum and counts one more.
+  task automatic deposit(int chan, int idx, logic [CntW-1:0] value);
+    int row;
+    int addr;
+    row  = idx / 128;
+    addr = idx % 128;
+    if (chan == 0 && row == 0) begin
+      u_dut.g_hist[0].u_hist.u_rmw_ram.g_macros.g_row[0].g_col[0].g_rf128.u_macro.mem[addr][CntW-1:0] = value;
+      u_dut.g_hist[0].u_hist.u_read_ram.g_macros.g_row[0].g_col[0].g_rf128.u_macro.mem[addr][CntW-1:0] = value;
+    end else if (chan == 0) begin
+      u_dut.g_hist[0].u_hist.u_rmw_ram.g_macros.g_row[1].g_col[0].g_rf128.u_macro.mem[addr][CntW-1:0] = value;
+      u_dut.g_hist[0].u_hist.u_read_ram.g_macros.g_row[1].g_col[0].g_rf128.u_macro.mem[addr][CntW-1:0] = value;
+    end else if (row == 0) begin
+      u_dut.g_hist[1].u_hist.u_rmw_ram.g_macros.g_row[0].g_col[0].g_rf128.u_macro.mem[addr][CntW-1:0] = value;
+      u_dut.g_hist[1].u_hist.u_read_ram.g_macros.g_row[0].g_col[0].g_rf128.u_macro.mem[addr][CntW-1:0] = value;
+    end else begin
+      u_dut.g_hist[1].u_hist.u_rmw_ram.g_macros.g_row[1].g_col[0].g_rf128.u_macro.mem[addr][CntW-1:0] = value;
+      u_dut.g_hist[1].u_hist.u_read_ram.g_macros.g_row[1].g_col[0].g_rf128.u_macro.mem[addr][CntW-1:0] = value;
+    end
+    bin_mature[chan][idx] = longint'(value);
+  endtask
+
+  task automatic complete(int cls, logic [StampW-1:0] lat, logic [1:0] chans);
+    for (int i = 0; i < 2; i++) begin
+      direct_rsp[i] = '0;
+      direct_rsp[i].valid = chans[i];
+      direct_rsp[i].armed = 1'b1;
+      direct_rsp[i].kind = RSP_DONE;
+      direct_rsp[i].outcome = RSP_HIT;
+      direct_rsp[i].cls = ClassW'(cls);
+      direct_rsp[i].latency = lat;
+    end
+    direct_valid = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic read_check(int idx);
+    sweep_idx = idx;
+    @(posedge clk);
+    sweep_idx = -1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic saturate_bin(int cls, logic [StampW-1:0] lat);
+    int idx;
+    traffic_on = 1'b0;
+    repeat (30) @(posedge clk);
+    idx = cls * Bins + bin_of(lat, cls_cfg[cls]);
+    complete(cls, lat, 2'b11);
+    repeat (30) @(posedge clk);
+    deposit(0, idx, CntMax - CntW'(1));
+    deposit(1, idx, CntW'(7));
+    read_check(idx);
+    if (hist_rdata != CntMax) begin
+      $error("bin %0d: sum of both channels read %0h, not saturated", idx, hist_rdata);
+      errors++;
+    end
+    complete(cls, lat, 2'b01);
+    complete(cls, lat, 2'b01);
+    complete(cls, lat, 2'b10);
+    repeat (30) @(posedge clk);
+    read_check(idx);
+    if ((bin_mature[0][idx] != longint'(CntMax)) || (bin_mature[1][idx] != 8)) begin
+      $error("bin %0d: model counts %0h and %0h", idx, bin_mature[0][idx], bin_mature[1][idx]);
+      errors++;
+    end
+    deposit(1, idx, '0);
+    read_check(idx);
+    if (hist_rdata != CntMax) begin
+      $error("bin %0d: saturated channel 0 read %0h", idx, hist_rdata);
+      errors++;
+    end
+  endtask
+
   task automatic run(int cycles);
     traffic_on = 1'b1;
     repeat (cycles) @(posedge clk);
@@ -641,6 +726,7 @@ module tb_lat_stats;
     quiet_left = 0;
     read_block = 0;
     sweep_idx = -1;
+    direct_valid = 1'b0;
 
     clear = 1'b0;
     run_state = ST_ARMED;
@@ -678,6 +764,13 @@ module tb_lat_stats;
           run(5000);
           sweep();
         end
+      end
+      "saturate": begin
+        run(3000);
+        saturate_bin(2, 10);
+        saturate_bin(7, 100000);
+        run(3000);
+        sweep();
       end
       "fill": begin
         // Counts swing between empty and full, across the limits
