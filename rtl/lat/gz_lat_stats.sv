@@ -118,7 +118,7 @@ module gz_lat_stats
   endfunction
 
   // CLEAR HISTORY
-  // Bit k is a CLEAR at the edge k + 1 edges back.
+  // Bit 0 is a CLEAR at the last edge, bit k one at k edges before it.
   logic [TmoKillW-1:0] clear_hist_q;
   logic                rsp_kill;
   logic                tmo_kill;
