@@ -18,8 +18,8 @@ LAT_RTL_SIM_F := rtl/lat/gz_lat_sim.f
 LAT_SDC := syn/lat/gz_lat.sdc
 LAT_TESTS := dv/lat/tests/tests.txt
 LAT_MACROS := fakeregfile_64x64 fakeregfile_128x64
-LAT_MACRO_LIBS := $(foreach macro,$(LAT_MACROS),$(LIB_DIR)/$(macro).lib)
-LAT_MACRO_LEFS := $(foreach macro,$(LAT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+LAT_MACRO_LIBS = $(foreach macro,$(LAT_MACROS),$(LIB_DIR)/$(macro).lib)
+LAT_MACRO_LEFS = $(foreach macro,$(LAT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 # Extra runner options, for example TEST_ARGS="--only table"
 TEST_ARGS ?=
 
