@@ -18,8 +18,8 @@ LAT_RTL_SIM_F := rtl/lat/gz_lat_sim.f
 LAT_SDC := syn/lat/gz_lat.sdc
 LAT_TESTS := dv/lat/tests/tests.txt
 LAT_MACROS := fakeregfile_64x64 fakeregfile_128x64
-LAT_MACRO_LIBS := $(foreach macro,$(LAT_MACROS),$(LIB_DIR)/$(macro).lib)
-LAT_MACRO_LEFS := $(foreach macro,$(LAT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+LAT_MACRO_LIBS = $(foreach macro,$(LAT_MACROS),$(LIB_DIR)/$(macro).lib)
+LAT_MACRO_LEFS = $(foreach macro,$(LAT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 # Extra runner options, for example TEST_ARGS="--only table"
 TEST_ARGS ?=
 
@@ -52,7 +52,7 @@ include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 .PHONY: gatesim equiv equiv-synth equiv-routed
-.PHONY: lat-lint lat-test lat-elab lat-synth
+.PHONY: lat-lint lat-test lat-elab lat-synth lat-mutants
 
 ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab
 
@@ -154,6 +154,12 @@ lat-elab:
 
 lat-synth:
 	$(LAT_SYNTH)
+
+# Units whose own tests pass; only their rows of gz_lat's mutant table run.
+LAT_MUTANT_UNITS ?=
+
+lat-mutants:
+	$(PYTHON) scripts/mutants.py --block lat run --units "$(LAT_MUTANT_UNITS)" -j $(JOBS)
 
 versions:
 	@verilator --version
