@@ -245,9 +245,11 @@ is above ``TIMEOUT``, for a ``TIMEOUT`` of 16 or more. For a smaller value it
 can take one more pass of ``Slots`` cycles.
 
 An allocation, takeover or retirement of a slot cancels every compare of
-that slot in flight, so no timeout or old mark is ever given to a new owner
-on behalf of an old one, and a transaction retired at an edge is never
-reported after it.
+that slot in flight, up to the edge that sets its marks. So no timeout or old
+mark is ever given to a new owner on behalf of an old one, and no timeout is
+decided for a transaction after the edge that retired it. A timeout decided
+before the retirement is still reported at its 8th edge, and its record
+carries the retired transaction's ID, slot and age.
 
 Slot reads
 ~~~~~~~~~~
