@@ -721,8 +721,13 @@ module tb_table;
   task automatic scan_set_drive();
     scan_next = gen_scan();
     sent_scan[edge_num+1] = scan_next;
-    scan_set  <= scan_next;
-    scan_slot <= SlotMaxW'($urandom_range(Slots - 1));
+    scan_set <= scan_next;
+    // Half the reads on a valid slot, so that the checks see marks and IDs
+    if ($urandom_range(1) == 1) begin
+      scan_slot <= SlotMaxW'($urandom_range(Slots - 1));
+    end else begin
+      scan_slot <= SlotMaxW'(valid_slot());
+    end
   endtask
 
   always @(posedge clk) begin
@@ -757,6 +762,15 @@ module tb_table;
   task automatic send_idle(int n);
     repeat (n) forced.push_back('0);
   endtask
+
+  function automatic int valid_slot();
+    int s;
+    for (int tries = 0; tries < 16; tries++) begin
+      s = $urandom_range(Slots - 1);
+      if (m_valid[s]) break;
+    end
+    return s;
+  endfunction
 
   // An ID the model holds in a slot, for a response that frees it
   function automatic int tracked_id();
