@@ -28,6 +28,7 @@ module tb_table;
   logic  clk = 1'b0;
   logic  rst_n = 1'b0;
   int    edge_num = 0;  // edges since the end of reset
+  int    edge_total = 0;
   int    errors = 0;
   string test;
   int    seed;
@@ -107,6 +108,7 @@ module tb_table;
   int n_takeover, n_takeover_cls, n_busy;
   int n_ut_progress, n_ut_final, n_ut_dup_full, n_ut_dup_alloc, n_ut_progress_req, n_ut_final_req;
   int n_stale, n_orphan, n_old_lat, n_exact, n_scan_drop, n_scan_set, n_retry;
+  int n_resets, n_stale_after_reset;
 
   function automatic int find_slot(id_t id);
     for (int s = 0; s < Slots; s++) begin
@@ -206,6 +208,7 @@ module tb_table;
     end else if (rsp.settling) begin
       res.outcome = RSP_STALE;
       n_stale++;
+      if (n_resets > 0) n_stale_after_reset++;
     end else begin
       res.outcome = RSP_ORPHAN;
       n_orphan++;
@@ -731,7 +734,8 @@ module tb_table;
   endtask
 
   always @(posedge clk) begin
-    if (edge_num > Watchdog) begin
+    edge_total++;
+    if (edge_total > Watchdog) begin
       $display("watchdog: %0d edges", edge_num);
       $display("TEST FAILED");
       $finish;
@@ -1038,6 +1042,54 @@ module tb_table;
     wait_forced();
   endtask
 
+  // Reset in mid-traffic: the table and the untracked set come out empty, and
+  // the requester still holds its open IDs, whose responses are then stale.
+  task automatic do_reset();
+    int keep_gen;
+    keep_gen = gen_on;
+    gen_on   = 0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    forced.delete();
+    model_reset();
+    exp_count.delete();
+    exp_evt.delete();
+    exp_pay_we.delete();
+    exp_pay_slot.delete();
+    exp_pay.delete();
+    exp_rsp0.delete();
+    exp_rsp1.delete();
+    exp_req.delete();
+    sent.delete();
+    sent_scan.delete();
+    edge_num = 0;
+    req = '0;
+    rsp0 = '0;
+    rsp1 = '0;
+    scan_set = '0;
+    n_resets++;
+    repeat (1 + $urandom_range(3)) @(negedge clk);
+    if (count_upd !== '0 || slot_evt !== '0 || pay_we !== 1'b0 || rsp0_res !== '0
+        || rsp1_res !== '0 || req_res !== '0) begin
+      fail("outputs not cleared in reset");
+    end
+    rst_n  = 1'b1;
+    gen_on = keep_gen;
+  endtask
+
+  task automatic seq_reset();
+    settle_edges = 100;
+    for (int i = 0; i < 3; i++) begin
+      out_target = (i == 1) ? Slots + Slots / 8 : Slots / 2;
+      p_rsp = (i == 1) ? 25 : 60;
+      p_req_over = (i == 1) ? 40 : 5;
+      gen_on = 1;
+      wait_edges(1500 + $urandom_range(500));
+      do_reset();
+    end
+    run_random(1500);
+  endtask
+
   // GOALS
   task automatic goal(string name, int seen, int least);
     if (seen < least) begin
@@ -1089,6 +1141,11 @@ module tb_table;
         goal("takeovers with a class change", n_takeover_cls, 100);
         goal("next-cycle responses", n_next, 50);
       end
+      "reset": begin
+        goal("resets", n_resets, 3);
+        goal("stale responses after a reset", n_stale_after_reset, 20);
+        goal("exact latencies", n_exact, 1000);
+      end
       "throughput": begin
         goal("exact latencies", n_exact, ThroughputCycles);
         goal("edges with a request and two responses", n_busy, ThroughputCycles);
@@ -1132,6 +1189,7 @@ module tb_table;
       "untracked": seq_untracked();
       "takeover": seq_takeover();
       "throughput": seq_throughput();
+      "reset": seq_reset();
       default: ;
     endcase
     gen_on = 0;
