@@ -89,6 +89,7 @@ module tb_table;
   int m_alloc_edge[Slots];  // decision edge of the last allocation
   bit m_untracked[Ids];
   int ut_list[$];  // IDs in the untracked set
+  int last_events[$];  // slots changed at the last edge
 
   // Expected outputs, by the edge that loads them
   lat_count_upd_t exp_count[int];
@@ -347,6 +348,10 @@ module tb_table;
         if (sent_scan[e].reported) m_reported[s] = 1'b1;
         if (sent_scan[e].old) m_old[s] = 1'b1;
       end
+    end
+    last_events.delete();
+    for (int i = 0; i < 3; i++) begin
+      if (evt[i].valid) last_events.push_back(int'(evt[i].slot));
     end
     sent.delete(e - 2);
     sent_scan.delete(e);
@@ -678,11 +683,50 @@ module tb_table;
     s = $urandom_range(Slots - 1);
     // Mostly valid slots, so that marks land
     for (int tries = 0; tries < 4 && !m_valid[s]; tries++) s = $urandom_range(Slots - 1);
+    // A third on a slot that the next decision changes, where the mark is dropped
+    if ($urandom_range(2) == 0) begin
+      int next[$];
+      next = next_event_slots();
+      if (next.size() > 0) s = pick(next);
+    end
     set.valid = 1'b1;
     set.slot = SlotMaxW'(s);
     set.reported = 1'($urandom);
     set.old = scan_old && 1'($urandom);
     return set;
+  endfunction
+
+  // Slots that the group deciding at the next edge retires, takes over or
+  // allocates, from the table as the model holds it after this edge
+  typedef int slot_list_t[$];
+
+  function automatic slot_list_t next_event_slots();
+    slot_list_t slots;
+    group_t g;
+    int s;
+    if (!sent.exists(edge_num - 1)) return slots;
+    g = sent[edge_num-1];
+    if (g.rsp0.valid && g.rsp0.kind != RSP_PROGRESS) begin
+      s = find_slot(g.rsp0.id[IdW-1:0]);
+      if (s >= 0) slots.push_back(s);
+    end
+    if (g.rsp1.valid && g.rsp1.kind != RSP_PROGRESS) begin
+      s = find_slot(g.rsp1.id[IdW-1:0]);
+      if (s >= 0) slots.push_back(s);
+    end
+    if (g.req.valid) begin
+      s = find_slot(g.req.id[IdW-1:0]);
+      if (s < 0) begin
+        for (int i = 0; i < Slots; i++) begin
+          if (!m_valid[i]) begin
+            s = i;
+            break;
+          end
+        end
+      end
+      if (s >= 0) slots.push_back(s);
+    end
+    return slots;
   endfunction
 
   // EDGE PROCESS
@@ -725,12 +769,15 @@ module tb_table;
     scan_next = gen_scan();
     sent_scan[edge_num+1] = scan_next;
     scan_set <= scan_next;
-    // Half the reads on a valid slot, so that the checks see marks and IDs
-    if ($urandom_range(1) == 1) begin
-      scan_slot <= SlotMaxW'($urandom_range(Slots - 1));
-    end else begin
-      scan_slot <= SlotMaxW'(valid_slot());
-    end
+    // Most reads on a valid slot or one changed at this edge, so that the
+    // checks see marks and IDs
+    case ($urandom_range(
+        3
+    ))
+      0: scan_slot <= SlotMaxW'($urandom_range(Slots - 1));
+      1: scan_slot <= (last_events.size() > 0) ? SlotMaxW'(pick(last_events)) : '0;
+      default: scan_slot <= SlotMaxW'(valid_slot());
+    endcase
   endtask
 
   always @(posedge clk) begin
