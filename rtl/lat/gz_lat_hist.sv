@@ -22,10 +22,15 @@ module gz_lat_hist
     logic [CntW-1:0]     value;
   } bin_wr_t;
 
+  // The carry into each bit is a prefix AND of the bits below it, built in
+  // log steps, because synthesis otherwise ripples the increment.
   function automatic logic [CntW-1:0] sat_inc(input logic [CntW-1:0] value);
-    logic [CntW:0] sum;
-    sum = {1'b0, value} + (CntW + 1)'(1);
-    return sum[CntW] ? CntMax : sum[CntW-1:0];
+    logic [CntW-1:0] ones;
+    ones = value;
+    for (int step = 1; step < CntW; step = step * 2) begin
+      ones = ones & ((ones << step) | CntW'((64'd1 << step) - 64'd1));
+    end
+    return ones[CntW-1] ? CntMax : value ^ {ones[CntW-2:0], 1'b1};
   endfunction
 
   // BIN VALID FLAGS
@@ -93,6 +98,8 @@ module gz_lat_hist
   logic                   s2_valid_q;
   logic    [HistIdxW-1:0] s2_idx_q;
   logic                   s2_bin_valid_q;
+  logic                   s2_merge1_q;  // wr1_q holds this bin
+  logic                   s2_merge2_q;  // wr2_q holds this bin
   logic    [    CntW-1:0] s2_rdata_q;
   bin_wr_t                wr1_q;  // write at the last edge
   bin_wr_t                wr2_q;  // write at the edge before
@@ -103,11 +110,15 @@ module gz_lat_hist
       s2_valid_q     <= 1'b0;
       s2_idx_q       <= '0;
       s2_bin_valid_q <= 1'b0;
+      s2_merge1_q    <= 1'b0;
+      s2_merge2_q    <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q && !clear_i;
       if (s1_valid_q) begin
         s2_idx_q       <= s1_idx_q;
         s2_bin_valid_q <= s1_bin_valid_q;
+        s2_merge1_q    <= we && (waddr == s1_idx_q);
+        s2_merge2_q    <= wr1_q.valid && (wr1_q.idx == s1_idx_q);
       end
     end
   end
@@ -118,10 +129,12 @@ module gz_lat_hist
     end
   end
 
+  // The merge selects are decided a stage early against the writes that
+  // become wr1_q and wr2_q at the same edge.
   always_comb begin
-    if (wr1_q.valid && (wr1_q.idx == s2_idx_q)) begin
+    if (s2_merge1_q) begin
       base = wr1_q.value;
-    end else if (wr2_q.valid && (wr2_q.idx == s2_idx_q)) begin
+    end else if (s2_merge2_q) begin
       base = wr2_q.value;
     end else if (s2_bin_valid_q) begin
       base = s2_rdata_q;
@@ -218,6 +231,8 @@ module gz_lat_hist
   `GZ_ASSERT(a_no_wrap, we |-> wdata != '0)
   `GZ_ASSERT(a_clear_empties, clear_i |=> (bin_valid_q == '0) && !s1_valid_q && !s2_valid_q)
   `GZ_ASSERT(a_clear_merge, clear_i |=> !wr1_q.valid && !wr2_q.valid)
+  `GZ_ASSERT(a_merge1, s2_valid_q |-> s2_merge1_q == (wr1_q.valid && (wr1_q.idx == s2_idx_q)))
+  `GZ_ASSERT(a_merge2, s2_valid_q |-> s2_merge2_q == (wr2_q.valid && (wr2_q.idx == s2_idx_q)))
   `GZ_ASSERT(a_wr_order,
              wr2_q.valid && wr1_q.valid && (wr1_q.idx == wr2_q.idx) |-> wr1_q.value == sat_inc(
              wr2_q.value))
