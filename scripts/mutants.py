@@ -97,11 +97,14 @@ LAT_UNITS = [
 ]
 
 LAT_TEST_CHOICE = {
+    "rtl/lat/gz_lat_untracked.sv": ["table_untracked"],
+    "rtl/lat/gz_lat_hist.sv": ["hist_mix_s1"],
+    "rtl/lat/gz_lat_evfifo.sv": ["trig_full"],
     "port": ["port_unit"],
     "table": ["table_random_s1"],
     "scan": ["scan_random_s1"],
     "stats": ["stats_random_s1"],
-    "trig": ["trig_unit"],
+    "trig": ["trig_random_s1"],
     "regs": ["regs_unit"],
     "top": ["top_random_s1"],
 }
