@@ -214,11 +214,24 @@ module gz_lat_trig
   assign evt_drop_o = drops != '0;
 
   // COUNTERS
-  logic [CntW-1:0] drops_q;
-  logic [CntW-1:0] merges_q;
-  logic [  CntW:0] drops_sum;
+  // A drop or merge at this edge belongs to handshakes StgTrig edges back, so
+  // a CLEAR at any edge from theirs to this one keeps it out of the counts.
+  logic [CntW-1:0]    drops_q;
+  logic [CntW-1:0]    merges_q;
+  logic [  CntW:0]    drops_sum;
+  logic [StgTrig-1:0] clear_hist_q;
+  logic               count_kill;
 
-  assign drops_sum = {1'b0, drops_q} + (CntW + 1)'(drops);
+  assign drops_sum  = {1'b0, drops_q} + (CntW + 1)'(drops);
+  assign count_kill = clear_i || (|clear_hist_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_hist_q <= '0;
+    end else begin
+      clear_hist_q <= {clear_hist_q[StgTrig-2:0], clear_i};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,7 +240,7 @@ module gz_lat_trig
     end else if (clear_i) begin
       drops_q  <= '0;
       merges_q <= '0;
-    end else begin
+    end else if (!count_kill) begin
       drops_q <= drops_sum[CntW] ? CntMax : drops_sum[CntW-1:0];
       if (merge && merges_q != CntMax) begin
         merges_q <= merges_q + 1'b1;
@@ -283,8 +296,8 @@ module gz_lat_trig
   `GZ_ASSERT_KNOWN_IF(a_trig_known, trig_o, 1'b1)
 
   // counters
-  `GZ_ASSERT(a_drops_count, !clear_i && drops != '0 && drops_q != CntMax |=> drops_q != '0)
-  `GZ_ASSERT(a_merge_counts, !clear_i && merge && merges_q != CntMax |=> $changed(merges_q))
+  `GZ_ASSERT(a_drops_count, !count_kill && drops != '0 && drops_q != CntMax |=> drops_q != '0)
+  `GZ_ASSERT(a_merge_counts, !count_kill && merge && merges_q != CntMax |=> $changed(merges_q))
 
   `GZ_COVER(c_merge, merge)
   `GZ_COVER(c_four_records, &rec_req_q)

@@ -148,6 +148,7 @@ module tb_lat_trig;
   int n_partial = 0;  // edges that wrote some records and dropped others
   int n_full_pop = 0;  // edges with a pop or beat, a full FIFO and records dropped
   int n_clear_lost = 0;  // clears at an edge that also dropped or merged
+  int last_clear = -100;  // edge of the last CLEAR
   int n_src[NumSrc];
   int trig_rise_edge = -1;
 
@@ -313,8 +314,10 @@ module tb_lat_trig;
     int room;
     int drops;
     logic beat;
+    logic clear_recent;
 
     c = edge_n + 1;
+    clear_recent = clear_q || (last_clear >= c - 8);
     trig_en_hist[c] = trig_en_q;
     evt_en_hist[c] = evt_en_q;
 
@@ -354,7 +357,7 @@ module tb_lat_trig;
     end
     if (merge) begin
       n_merge_edges++;
-      if (m_merges != CntAll) m_merges++;
+      if (m_merges != CntAll && !clear_recent) m_merges++;
     end
 
     // event FIFO: writes see the level before the edge
@@ -365,7 +368,7 @@ module tb_lat_trig;
     drops = (recs.size() > room) ? recs.size() - room : 0;
     if (evt_drop !== (drops > 0)) fail($sformatf("evt_drop_o %b with %0d drops", evt_drop, drops));
     if (evt_drops !== m_drops) fail($sformatf("EVT_DROPS %0d, expected %0d", evt_drops, m_drops));
-    for (int i = 0; i < drops; i++) if (m_drops != CntAll) m_drops++;
+    for (int i = 0; i < drops; i++) if (m_drops != CntAll && !clear_recent) m_drops++;
     n_dropped += drops;
     if (drops > 0 && drops < recs.size()) n_partial++;
     if (drops > 0 && level == Depth && (evt_pop || rec_valid && rec_ready_q)) n_full_pop++;
@@ -423,10 +426,11 @@ module tb_lat_trig;
       n_records++;
     end
 
-    // clear: counters zeroed, an increment at the same edge is lost
+    // clear: counters zeroed; a drop or merge of handshakes at or before it is lost
     if (clear_q) begin
       m_drops  = '0;
       m_merges = '0;
+      last_clear = c;
     end
 
     plan_next(c);
