@@ -421,7 +421,9 @@ module gz_lat_regs
   `GZ_ASSERT_KNOWN_IF(a_apb_ctrl_known, {penable_i, pwrite_i, paddr_i}, psel_i)
   `GZ_ASSERT_KNOWN_IF(a_apb_wdata_known, {pwdata_i, pstrb_i}, psel_i && pwrite_i)
   `GZ_ASSERT(a_addr_held, access |-> addr_q == setup_addr)
-  `GZ_ASSERT(a_wait_only_on_hist, !pready_o |-> hist_wait)
+  // rst_ni is sampled here too: disable iff sees the reset release at the
+  // edge that ends reset, when pready_o still samples low.
+  `GZ_ASSERT(a_wait_only_on_hist, rst_ni && !pready_o |-> hist_wait)
   `GZ_ASSERT(a_wait_one_cycle, hist_wait && hist_pipe_q[0] |=> pready_o)
   `GZ_ASSERT_KNOWN_IF(a_prdata_known, prdata_o, rd_done)
   `GZ_ASSERT_KNOWN_IF(a_irq_known, irq_o, 1'b1)
