@@ -27,6 +27,7 @@ class lat_test_review extends lat_test;
   // L1: a full table, a final and a new request at one edge
   task l1();
     int reread[$] = '{5, 9, 10, 20, 30, 31};
+    bit busy_ids[int];
     require = '{"req_full_same_edge_free", "req_full"};
     configure();
     arm();
@@ -41,12 +42,18 @@ class lat_test_review extends lat_test;
     push_idle(4);
     run_script();
     foreach (reread[i]) slot_read(reread[i]);
+    for (int i = 0; i < TbSlots; i++) if (model.id_slot[i] >= 0) busy_ids[i] = 1'b1;
+    for (int i = TbSlots; i < TbIds; i++) if (model.id_slot[i] >= 0 || model.untracked[i]) busy_ids[i] = 1'b1;
     // a stream of them
     for (int i = 0; i < 300; i++) begin
       int id;
+      int fresh;
       id = $urandom_range(TbSlots - 1);
-      if (model.id_slot[id] < 0 || model.id_slot[TbSlots + 64 + i] >= 0) continue;
-      one(.req_id(TbSlots + 64 + i), .rsp0_id(id), .rsp0_kind(KindDone));
+      fresh = (TbSlots + 48 + i) % TbIds;
+      if (!busy_ids.exists(id) || busy_ids.exists(fresh)) continue;
+      busy_ids.delete(id);
+      busy_ids[fresh] = 1'b1;
+      one(.req_id(fresh), .rsp0_id(id), .rsp0_kind(KindDone));
     end
     run_script();
     checkpoint(1'b1);
@@ -60,7 +67,7 @@ class lat_test_review extends lat_test;
     configure();
     arm();
     fill(0, TbSlots);
-    u = TbSlots + 100;
+    u = TbSlots + 8;
     one(.req_id(u));                          // untracked
     one(.rsp0_id(u), .rsp0_kind(KindProgress));  // silent
     one(.rsp1_id(u + 1));                     // never issued: stale in the window

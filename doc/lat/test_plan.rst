@@ -1,0 +1,266 @@
+Guzheng-LAT test plan
+=====================
+
+Guzheng-LAT is checked at the top level by one class-based testbench,
+``tb_lat``, with a transaction-level reference model written from the
+interface specification. Expected values come from the model, never from the
+design. The testbench drives the fabric port, the APB completer, the record
+stream and the trigger pair of ``gz_lat`` through plain classes (no UVM):
+
+- an APB manager with back-to-back transfers;
+- a port driver that issues CHI-like traffic on the request channel and both
+  response channels in every cycle: reads with PROGRESS data beats and a
+  final DONE, writes with a PROGRESS DBIDResp and a final Comp, retries,
+  error responses, out-of-order responses, a request on an ID at the same
+  edge as its final response, and responses one cycle after their request;
+  valid is held with its payload until ready, and ready is random;
+- faults on demand: orphans, duplicates, two finals to one ID at one edge,
+  transactions that never answer until released (timeouts), and bursts of
+  requests past the table size (untracked IDs);
+- a record sink with random and stalled ready;
+- a trigger responder with a random acknowledge delay and release.
+
+A monitor samples every pin at every rising edge and steps the model once an
+edge. The model keeps the table, the untracked set, the statistics and their
+8-edge update point, the outstanding counts and their 3-edge point, the
+histograms, sources, records, the event FIFO level and drop rule, the
+trigger channel, ``IRQ_STATUS``, the run state, the shadow and active
+configuration and the register file. Every APB transfer is checked against
+it, whoever issued it.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File list
+     - ``IdW``
+     - ``Slots``
+     - Used for
+   * - ``dv/lat/tb/tb_lat.f``
+     - 12
+     - 256
+     - every test
+   * - ``dv/lat/tb/tb_lat_small.f``
+     - 4
+     - 64
+     - ID collisions and short scanner passes
+   * - ``dv/lat/tb/tb_lat_narrow.f``
+     - 7
+     - 64
+     - a full table with a live untracked set
+
+With ``IdW`` 4 there are fewer IDs than slots, so the small build can never
+fill its table, and the full-table tests run on the default and narrow
+builds.
+
+Checks
+------
+
+The monitor and the model compare:
+
+- every APB read, in the cycle of its access phase, against the model
+  (statistics, counters, ``OUTSTANDING``, ``OUT_HWM``, ``STATUS``,
+  ``IRQ_STATUS``, ``ERROR``, ``TIMESTAMP``, the holding register, the
+  configuration words and the fixed words), with the wait state of a
+  ``HIST`` read and none elsewhere, and ``pslverr_o`` on unlisted words and
+  on writes to read-only words;
+- every ``HIST`` read against a range: at least the completions whose
+  handshake edge is 16 or more cycles before the setup phase, at most all
+  counted completions;
+- every record, from the stream or from ``EVT_POP``, field by field and in
+  order of timestamp and channel;
+- ``trig_o`` on every cycle: it rises exactly 8 edges after an armed
+  handshake with a trigger-enabled source when the channel was free, holds
+  until an edge with ``trig_ack_i`` high, and a fire on a busy channel counts
+  in ``TRIG_MERGED``;
+- ``irq_o`` on every cycle where the model knows ``IRQ_STATUS``;
+- outputs low in reset, and the record stream held until its beat
+  (assertions in ``tb_lat``).
+
+The invariants are checked at every checkpoint: the outstanding count equals
+allocations minus retirements minus takeovers, an ID is in at most one slot
+or the untracked set, and, armed from a CLEAR with an empty table, per class
+``COMPL`` + ``RETRIES`` + ``ABANDONED`` + ``OUTSTANDING`` = ``REQUESTS`` on
+the values read from the design. Every expected record must have been seen
+once the FIFO is drained, and no record may come without a source.
+
+A checkpoint stops the port for 24 cycles, drains the FIFO, reads every
+statistic, counter and ``OUTSTANDING``/``OUT_HWM`` word, optionally all 256
+bins, and runs the invariants.
+
+Timeouts
+~~~~~~~~
+
+The specification leaves the scanner's position free within its bound, so
+the model does not predict timeouts. It checks each timeout record when it is
+seen: the slot held a live transaction at the compare's timestamp whose
+retirement or takeover came no earlier than 8 cycles after the compare, the
+record's ID, class, opcode and age match it, its age is above the active
+``TIMEOUT``, the compare was armed, the transaction was not reported before,
+and the compare came at most ``Slots`` cycles after the first cycle with its
+age above ``TIMEOUT`` (two passes below 16). The timeout is then fed to the
+model: ``TIMEOUTS``, ``IRQ_STATUS`` bit 6, and the trigger, where a rise that
+the handshakes do not explain is held until its timeout record arrives.
+
+At a checkpoint, every transaction that was armed from its threshold to the
+end of its bound and lived past it must have been reported. While a timeout
+could still be in flight, the words that depend on it (``TIMEOUTS``,
+``EVT_DROPS``, ``TRIG_MERGED``, ``STATUS.evt_level``, ``IRQ_STATUS`` bits 6,
+10 and 11, ``irq_o``) are not compared.
+
+Slot reads
+~~~~~~~~~~
+
+A slot read must complete within ``Slots`` + 8 cycles of its command. With
+``SLOT_INFO.changed`` clear the result must match one owner of the slot
+between the command and done (or an empty slot), with an age between the
+two; with it set there must have been an allocation, takeover or retirement
+of the slot in that time.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_smoke``
+     - end-to-end path with a fixed class map
+   * - ``top_regs``
+     - reset value of every listed word, ``pslverr_o`` on every unlisted
+       word and on writes to read-only words, ``pstrb_i``, the holding
+       register, ``RW1C`` words, refused commands and ``pop_empty``
+   * - ``top_reset_first``
+     - an APB read and write whose access phase is the first cycle after
+       reset, and a request at the edge that ends it, which is tracked
+   * - ``top_random_s*``
+     - random traffic and configuration with low-rate faults, timeouts, CLEAR
+       and slot reads under traffic
+   * - ``top_both_channels``
+     - a response on both channels and a request every cycle
+   * - ``top_fast_reuse``
+     - a new request on an ID at the edge of its final response, and
+       responses one cycle after their requests
+   * - ``top_out_of_order``
+     - long, spread latencies with most slots busy
+   * - ``top_settle``
+     - a small ``SETTLE``, stale responses inside it and orphans after it,
+       across resets under traffic
+   * - ``top_duplicates``
+     - duplicate requests and takeovers, per-class ``ABANDONED``
+   * - ``top_errors_retries``
+     - ERROR and RETRY finals, ``ERRORS`` and ``RETRIES``
+   * - ``top_timeouts``, ``top_timeouts_small``
+     - missing responses, ``TIMEOUT`` of 16 and more and below 16, the
+       bound and the once rule, late completions of reported transactions
+   * - ``top_full_table``
+     - bursts of requests past the table size, untracked IDs, unmatched
+       finals and duplicates of untracked IDs
+   * - ``top_backpressure``
+     - a stalled record stream, a full FIFO and the drop rule
+   * - ``top_evt_pop``
+     - records drained by ``EVT_POP`` under traffic
+   * - ``top_slot_reads``
+     - slot reads under traffic, the bound and the changed bit
+   * - ``top_clear_traffic``
+     - CLEAR under traffic with updates in flight
+   * - ``top_halt_traffic``
+     - ``halt_i`` under traffic and re-arming from HALTED
+   * - ``top_arm_disarm``
+     - DISARM and ARM under traffic, with class map changes between
+   * - ``top_reset_traffic``
+     - reset under traffic; earlier transactions come back stale
+   * - ``top_throughput``
+     - all slots busy, then for 10,000 cycles one request and two finals
+       every cycle, every latency, count and bin exact
+   * - ``top_trigger``
+     - orphans at spacings of 1 to 40 cycles, every fire counted at 8 edges
+   * - ``top_trigger_exact``
+     - trigger fires and merges under random traffic
+   * - ``top_review_l1``
+     - a full table with a final and a new request at one edge, on either
+       channel, two finals and a request (lowest slot), RETRY and ERROR
+   * - ``top_review_l2``
+     - the untracked set against PROGRESS, orphans, ``SETTLE``, and the
+       meeting rules of untracked IDs
+   * - ``top_review_l3``
+     - outstanding counts and ``OUT_HWM`` across DISARMED, ARMED, HALTED and
+       CLEAR, and the limit source once per crossing
+   * - ``top_review_l4``
+     - a slot retired and reallocated twice around the compare of an
+       overdue owner, at offsets of -2 to 11 cycles from the compare
+   * - ``top_review_l5``
+     - bin reads and CLEAR with two completions every cycle
+   * - ``top_review_l6``
+     - slot reads under traffic within ``Slots`` + 8 cycles
+   * - ``top_review_l7``
+     - up to four records at one edge, then a full FIFO
+   * - ``top_review_l8``
+     - takeovers while both response channels are busy, with the class of
+       the old transaction
+   * - ``top_review_l9``
+     - two finals to one ID at one edge, every pair of kinds, inside and
+       after the settle window, with and without a request on that ID
+
+The throughput test keeps the table full with one final that retires a
+transaction each cycle, whose slot the request of the same edge takes. The
+second final of each cycle belongs to a transaction issued before the
+block's reset and counts as stale, because a full table cannot lose two
+transactions a cycle to one request.
+
+Cover points
+------------
+
+The model counts named cover points, printed at the end of every test; a
+test fails if a point it names as required was never hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Points
+   * - Requests
+     - ``req_alloc``, ``req_takeover``, ``req_untracked_duplicate``,
+       ``req_full``, ``req_full_duplicate``, ``req_full_same_edge_free``,
+       ``req_reuse_same_edge``
+   * - Responses
+     - ``rsp_progress_hit``, ``rsp_done``, ``rsp_error``, ``rsp_retry``,
+       ``rsp_next_cycle``, ``rsp_untracked_progress``, ``rsp_unmatched``,
+       ``rsp_stale``, ``rsp_orphan``, ``rsp_double_final``,
+       ``rsp_two_finals_one_edge``
+   * - Sources
+     - ``src_slow``, ``src_limit``, ``timeout_record``, ``timeout_small``
+   * - Records
+     - ``records_three_one_edge``, ``records_four_one_edge``,
+       ``evt_fifo_full``, ``evt_drop``, ``evt_pop``
+   * - Trigger
+     - ``trig_fire``, ``trig_merge``, ``trig_timeout_fire``,
+       ``trig_timeout_merge``, ``trig_timeout_joined``
+   * - Statistics
+     - ``hwm_rise``, ``clear``, ``clear_with_updates_in_flight``,
+       ``hist_read_in_window``, ``invariant_class_sum``
+   * - Run control
+     - ``arm``, ``arm_from_halted``, ``arm_with_handshake``, ``disarm``,
+       ``halt``, ``halt_and_disarm``, ``cmd_refused``, ``cmd_pop_empty``
+   * - Slot reads
+     - ``slot_read_valid``, ``slot_read_empty``, ``slot_read_changed``
+   * - APB and reset
+     - ``apb_slverr``, ``apb_partial_strobe``, ``apb_first_cycle``,
+       ``reset``, ``reset_mid_traffic``
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a choice, the model takes these readings:
+
+- A timeout is killed by a CLEAR at or after the edge that ends its
+  compare's cycle, as a handshake is by a CLEAR at or after its edge.
+- A timeout record may come for a transaction whose retirement is 8 or more
+  cycles after the compare; one retired earlier is never reported.
+- The active ``TIMEOUT`` of a compare is the one held in its cycle.
+- A handshake less than 8 cycles before an ARM may be judged under either
+  configuration, so the tests never change the shadow registers between a
+  HALT and the ARM that follows it while armed handshakes are in flight.
