@@ -335,6 +335,7 @@ package gz_lat_model_pkg;
     longint last_w1c[13];
     longint last_clear;
     bit cmd_err_unsure;  // a pop whose FIFO state the model cannot know
+    bit pop_empty_unsure;
 
     // statistics and histograms
     lat_stats stats;
@@ -428,6 +429,7 @@ package gz_lat_model_pkg;
       foreach (last_w1c[b]) last_w1c[b] = -1;
       last_clear = -1;
       cmd_err_unsure = 1'b0;
+      pop_empty_unsure = 1'b0;
       stats = new();
       pending.delete();
       foreach (hist[ch, i]) hist[ch][i] = 0;
@@ -825,6 +827,7 @@ package gz_lat_model_pkg;
         RegIrqEnable: return irq_enable;
         RegError: begin
           if (cmd_err_unsure) care[1:0] = '0;
+          if (pop_empty_unsure) care[1] = 1'b0;
           return 32'(error_reg);
         end
         RegSettle: return 32'(settle);
@@ -1013,6 +1016,7 @@ package gz_lat_model_pkg;
         RegIrqEnable: irq_enable = merge(irq_enable, d, strb, IrqMask);
         RegError: begin
           error_reg &= ~2'(d & m);
+          if ((d & m & 2) != 0) pop_empty_unsure = 1'b0;
           if ((d & m & 3) != 0) cmd_err_unsure = 1'b0;
         end
         RegSettle: settle = 16'(merge(32'(settle), d, strb, 32'hFFFF));
@@ -1141,7 +1145,11 @@ package gz_lat_model_pkg;
         end else if (command == 1 << CmdClear) begin
           do_clear = 1'b1;
         end else if (command == 1 << CmdEvtPop) begin
-          if (stream_en || s.rec_valid) refuse(1'b0);
+          if (stream_en || s.rec_valid) begin
+            // whether pop_empty is also set on an empty FIFO here is open
+            refuse(1'b0);
+            if (level_known == 0) pop_empty_unsure = 1'b1;
+          end
           else if (level_known == 0) begin
             if (timeouts_quiet()) refuse(1'b1);
             else cmd_err_unsure = 1'b1;
@@ -1371,7 +1379,7 @@ package gz_lat_model_pkg;
         return;
       end
       owner = null;
-      foreach (slot_history[r.slot][i]) begin
+      for (int i = 0; i < slot_history[r.slot].size(); i++) begin
         lat_txn txn;
         txn = txns[slot_history[r.slot][i]];
         if (txn.start < t_c && (txn.finish < 0 || txn.finish >= t_c + TrigDelay)) owner = txn;
@@ -1475,7 +1483,7 @@ package gz_lat_model_pkg;
       hi = slot_done_ts;
       inner_event = 1'b0;
       outer_event = 1'b0;
-      foreach (slot_history[slot][i]) begin
+      for (int i = 0; i < slot_history[slot].size(); i++) begin
         lat_txn txn;
         txn = txns[slot_history[slot][i]];
         if (txn.start > lo && txn.start < hi - 4) inner_event = 1'b1;
@@ -1496,7 +1504,7 @@ package gz_lat_model_pkg;
                           info, start, age, addr_lo, addr_hi));
         // the slot must have been empty at some point in the window
         matched = 1'b1;
-        foreach (slot_history[slot][i]) begin
+        for (int i = 0; i < slot_history[slot].size(); i++) begin
           lat_txn txn;
           txn = txns[slot_history[slot][i]];
           if (txn.start < lo - 4 && (txn.finish < 0 || txn.finish > hi)) matched = 1'b0;
@@ -1506,7 +1514,7 @@ package gz_lat_model_pkg;
       end
       lat_cov::hit("slot_read_valid");
       matched = 1'b0;
-      foreach (slot_history[slot][i]) begin
+      for (int i = 0; i < slot_history[slot].size(); i++) begin
         lat_txn txn;
         longint age_lo;
         longint age_hi;
