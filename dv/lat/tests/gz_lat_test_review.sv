@@ -188,6 +188,7 @@ class lat_test_review extends lat_test;
       cfg.shift[c] = '0;
       cfg.base[c] = '0;
     end
+    cfg.class_map[1] = 3'd1;
     configure();
     arm();
     port.rsp_pct = 100;
@@ -199,7 +200,6 @@ class lat_test_review extends lat_test;
     port.lat_max = 34;
     port.ready_pct = 100;
     port.opcodes = '{7'd0, 7'd1};
-    cfg.class_map[1] = 3'd1;
     port.enable = 1'b1;
     for (int r = 0; r < 6; r++) begin
       for (int i = 0; i < 300; i++) read_any(hist_addr(0, $urandom_range(Bins - 1)));
