@@ -349,6 +349,8 @@ package gz_lat_model_pkg;
     int level_known;
     longint last_key = -1;
     int rec_quiet;  // samples since rec_valid_o was last high
+    bit rec_valid_prev;
+    bit stream_en_prev;
     longint records_seen;
     longint timeout_records;
     int drops_total;
@@ -439,6 +441,8 @@ package gz_lat_model_pkg;
       level_known = 0;
       last_key = -1;
       rec_quiet = 0;
+      rec_valid_prev = 1'b0;
+      stream_en_prev = 1'b0;
       trig_expect = 1'b0;
       trig_checked = 1'b1;
       trig_log.delete();
@@ -1318,6 +1322,10 @@ package gz_lat_model_pkg;
         else
           error($sformatf("trig_o %0d, expected %0d (edge %0d)", s.trig, trig_expect, ts - 1));
       end
+      if (s.rec_valid && !rec_valid_prev && !stream_en && !stream_en_prev)
+        error("rec_valid_o rose with REC_CTRL.stream_en clear");
+      rec_valid_prev = s.rec_valid;
+      stream_en_prev = stream_en;
       want_irq_bits = irq_status & irq_enable;
       if (timeouts_quiet() && !slot_inflight && !cmd_err_unsure && s.irq != (want_irq_bits != 0))
         error($sformatf("irq_o %0d, IRQ_STATUS 0x%04h IRQ_ENABLE 0x%04h", s.irq, irq_status,
