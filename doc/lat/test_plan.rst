@@ -95,8 +95,9 @@ Timeouts
 
 The specification leaves the scanner's position free within its bound, so
 the model does not predict timeouts. It checks each timeout record when it is
-seen: the slot held a live transaction at the compare's timestamp whose
-retirement or takeover came no earlier than 8 cycles after the compare, the
+seen: the slot held a live transaction at the compare's timestamp that was
+not retired or replaced at the compare's edge (it may be retired before the
+record is written, because the decision edge is internal), the
 record's ID, class, opcode and age match it, its age is above the active
 ``TIMEOUT``, the compare was armed, the transaction was not reported before,
 and the compare came at most ``Slots`` cycles after the first cycle with its
@@ -258,8 +259,8 @@ Where the specification leaves a choice, the model takes these readings:
 
 - A timeout is killed by a CLEAR at or after the edge that ends its
   compare's cycle, as a handshake is by a CLEAR at or after its edge.
-- A timeout record may come for a transaction whose retirement is 8 or more
-  cycles after the compare; one retired earlier is never reported.
+- A transaction that lives more than 8 cycles past the end of its bound
+  must have been reported; one retired sooner may or may not be.
 - The active ``TIMEOUT`` of a compare is the one held in its cycle.
 - A handshake less than 8 cycles before an ARM may be judged under either
   configuration, so the tests never change the shadow registers between a

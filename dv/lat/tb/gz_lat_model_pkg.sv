@@ -1390,7 +1390,7 @@ package gz_lat_model_pkg;
       for (int i = 0; i < slot_history[r.slot].size(); i++) begin
         lat_txn txn;
         txn = txns[slot_history[r.slot][i]];
-        if (txn.start < t_c && (txn.finish < 0 || txn.finish >= t_c + TrigDelay)) owner = txn;
+        if (txn.start < t_c && (txn.finish < 0 || txn.finish > t_c)) owner = txn;
       end
       if (owner == null) begin
         error($sformatf("timeout record for slot %0d at ts %0d, which had no live transaction",
