@@ -585,7 +585,7 @@ package gz_lat_env_pkg;
       sink.init();
       ack.init();
       vif.halt = 1'b0;
-      vif.rst_n = 1'b0;
+      vif.rst_n = 1'b1;  // falls at the first reset, so every flop sees the edge
       fork
         port.run();
         sink.run();

@@ -373,6 +373,7 @@ package gz_lat_model_pkg;
     // time
     bit in_reset = 1'b1;
     int high_edges;
+    int low_edges;
     longint ts;         // timestamp of the cycle that ends with the next edge
     longint resets;
     int access_cycles;  // access-phase cycles of the current APB transfer
@@ -381,6 +382,7 @@ package gz_lat_model_pkg;
     bit trace;
 
     function new();
+      trace  = $test$plusargs("trace");
       active = new();
       shadow = new();
       stats  = new();
@@ -931,6 +933,7 @@ package gz_lat_model_pkg;
         bit [31:0] upper;
         bit [31:0] hi;
         want = read_value(a, s.rec_valid, care, ranged, lower, upper, hi);
+        if (trace && a == RegTrigMerged) $display("ts %0d: TRIG_MERGED read %0d, model %0d", ts, s.prdata, want);
         if (check_enable) begin
           if (ranged) begin
             if (s.prdata < lower || s.prdata > upper)
@@ -1056,6 +1059,7 @@ package gz_lat_model_pkg;
       bit do_arm;
       bit do_disarm;
       bit beat;
+      bit popping;
 
       // RESET
       if (!s.rst_n) begin
@@ -1064,12 +1068,15 @@ package gz_lat_model_pkg;
           lat_cov::hit("reset");
           if (level_known != 0 || total_count() != 0) lat_cov::hit("reset_mid_traffic");
         end
+        // the first edge in reset may still show the state from before it
+        if (check_enable && low_edges > 0 && (s.pready || s.pslverr || s.irq || s.trig || s.rec_valid))
+          error("an output is high while rst_ni is low");
         in_reset = 1'b1;
         high_edges = 0;
-        if (check_enable && (s.pready || s.pslverr || s.irq || s.trig || s.rec_valid))
-          error("an output is high while rst_ni is low");
+        low_edges++;
         return;
       end
+      low_edges = 0;
       if (in_reset) begin
         high_edges++;
         if (check_enable && (s.pready || s.pslverr || s.irq || s.trig || s.rec_valid))
@@ -1158,7 +1165,7 @@ package gz_lat_model_pkg;
             if (timeouts_quiet()) refuse(1'b1);
             else cmd_err_unsure = 1'b1;
           end else begin
-            level_known--;
+            popping = 1'b1;
             evt_valid = 1'b0;
             evt_valid_next = 1'b1;
             lat_cov::hit("evt_pop");
@@ -1202,6 +1209,7 @@ package gz_lat_model_pkg;
         clean_since_clear = (state == StArmed) && total_count() == 0 && !untracked_any();
         if (pending.size() != 0) lat_cov::hit("clear_with_updates_in_flight");
         lat_cov::hit("clear");
+        if (trace) $display("ts %0d: CLEAR", ts);
       end
 
       // OUTSTANDING COUNTS AT THE 3RD EDGE
@@ -1228,6 +1236,9 @@ package gz_lat_model_pkg;
         evt_valid = 1'b1;
         evt_valid_next = 1'b0;
       end
+
+      // A pop or a beat leaves room only after this edge's writes.
+      if (popping) level_known--;
 
       // RECORD STREAM BEAT
       if (s.rec_valid) rec_quiet = 0;
@@ -1279,6 +1290,7 @@ package gz_lat_model_pkg;
             written++;
           end else begin
             if (!d.stats_dead) stats.evt_drops = sat32(stats.evt_drops, 1);
+            else lat_cov::hit("evt_drop_after_clear");
             irq_set(IrqEvtDrop, ts);
             drops_total++;
             lat_cov::hit("evt_drop");
@@ -1303,7 +1315,12 @@ package gz_lat_model_pkg;
           lat_cov::hit("trig_fire");
         end
         if (fire && !free) begin
+          if (trace) $display("ts %0d: merge, handshake ts %0d, dead %0d, count %0d", ts, d.ts, d.stats_dead, stats.trig_merged);
           if (d != null && !d.stats_dead) stats.trig_merged = sat32(stats.trig_merged, 1);
+          else begin
+            lat_cov::hit("trig_merge_after_clear");
+            if (trace) $display("ts %0d: merge of a handshake at ts %0d not counted, CLEAR at ts %0d", ts, d.ts, last_clear);
+          end
           irq_set(IrqTrigMerged, ts);
           lat_cov::hit("trig_merge");
         end
@@ -1419,6 +1436,9 @@ package gz_lat_model_pkg;
       if (cfg.timeout[owner.cls] < 16) lat_cov::hit("timeout_small");
 
       // feed the model
+      if (trace)
+        $display("ts %0d: timeout record, compare ts %0d, slot %0d, trig_en %02h, log %0d", ts, t_c, r.slot,
+                 cfg.trig_en, trig_log.exists(t_c + TrigDelay));
       if (last_clear < t_c) stats.timeouts = sat32(stats.timeouts, 1);
       irq_set(SrcTimeout, t_c + TrigDelay);
       if (cfg.trig_en[SrcTimeout]) begin
