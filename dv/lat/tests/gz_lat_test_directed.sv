@@ -243,3 +243,49 @@ class lat_test_trigger extends lat_test;
     checkpoint();
   endtask
 endclass
+
+// CLEAR while merged fires and dropped records of earlier handshakes are in
+// flight: neither may reach TRIG_MERGED or EVT_DROPS.
+class lat_test_clear_inflight extends lat_test;
+  function new(string name, virtual gz_lat_if vif);
+    super.new(name, vif);
+    require = '{"trig_merge_after_clear", "evt_drop_after_clear"};
+  endfunction
+
+  task orphans(int n);
+    lat_cycle_t c;
+    for (int i = 0; i < n; i++) begin
+      c = idle_cycle();
+      set_rsp(c, i % 2, $urandom_range(TbIds - 1), KindDone);
+      push(c);
+    end
+  endtask
+
+  virtual task body();
+    settle = 16'd0;
+    cfg.trig_en = 7'(1 << SrcOrphan);
+    cfg.evt_en = 7'(1 << SrcOrphan);
+    configure();
+    arm();
+    env.ack.delay_max = 0;
+    env.sink.stall = 1'b1;
+    // fill the FIFO
+    orphans(EvtDepth + 8);
+    run_script();
+    for (int k = 0; k < 8; k++) begin
+      // a long acknowledge keeps the channel busy
+      env.ack.delay_max = 40;
+      orphans(24);
+      cycles(4 + k);
+      clear();
+      run_script();
+      cycles(60);
+      read_any(RegTrigMerged);
+      read_any(RegEvtDrops);
+      read_any(RegOrphans);
+    end
+    env.sink.stall = 1'b0;
+    env.ack.delay_max = 6;
+    checkpoint();
+  endtask
+endclass

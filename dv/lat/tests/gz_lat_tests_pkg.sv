@@ -27,6 +27,10 @@ package gz_lat_tests_pkg;
         lat_test_trigger test = new(name, vif);
         return test;
       end
+      if (name inside {"top_clear_inflight"}) begin
+        lat_test_clear_inflight test = new(name, vif);
+        return test;
+      end
       if (name.substr(0, 11) == "top_review_l") begin
         lat_test_review test = new(name, vif);
         return test;
