@@ -181,6 +181,10 @@ Tests
      - orphans at spacings of 1 to 40 cycles, every fire counted at 8 edges
    * - ``top_trigger_exact``
      - trigger fires and merges under random traffic
+   * - ``top_clear_inflight``
+     - CLEAR while merged fires and dropped records of earlier handshakes
+       are in flight, so that neither reaches ``TRIG_MERGED`` or
+       ``EVT_DROPS``
    * - ``top_review_l1``
      - a full table with a final and a new request at one edge, on either
        channel, two finals and a request (lowest slot), RETRY and ERROR
@@ -242,7 +246,8 @@ test fails if a point it names as required was never hit.
        ``trig_timeout_merge``, ``trig_timeout_joined``
    * - Statistics
      - ``hwm_rise``, ``clear``, ``clear_with_updates_in_flight``,
-       ``hist_read_in_window``, ``invariant_class_sum``
+       ``hist_read_in_window``, ``invariant_class_sum``,
+       ``trig_merge_after_clear``, ``evt_drop_after_clear``
    * - Run control
      - ``arm``, ``arm_from_halted``, ``arm_with_handshake``, ``disarm``,
        ``halt``, ``halt_and_disarm``, ``cmd_refused``, ``cmd_pop_empty``
@@ -265,3 +270,8 @@ Where the specification leaves a choice, the model takes these readings:
 - A handshake less than 8 cycles before an ARM may be judged under either
   configuration, so the tests never change the shadow registers between a
   HALT and the ARM that follows it while armed handshakes are in flight.
+
+Runs that fail on the design as it stands are listed, each with its reason,
+in ``dv/lat/tests/known_issues.txt``. ``make lat-test`` runs every row of
+``dv/lat/tests/tests.txt``, and ``TEST_ARGS="--only top_"`` selects the
+top-level tests.
