@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Prove a mutant row equivalent to the RTL, with the row's own eqy or SymbiYosys set-up in dv/mutants/ID/."""
+"""Prove a mutant row equivalent to the RTL, with the row's own eqy or SymbiYosys set-up in dv/mutants/ID/
+(dv/lat/mutants/ID/ for gz_lat's table)."""
 
 import argparse
 import re
@@ -10,6 +11,7 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
+SETUPS = {"ela": HERE, "lat": ROOT / "dv/lat/mutants"}
 sys.path.insert(0, str(ROOT / "scripts"))
 import mutants  # noqa: E402
 
@@ -54,15 +56,20 @@ def sby_file(row_id, folder):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("row", help="row id, such as m10")
-    parser.add_argument("--build", default=str(ROOT / "build/mutants/proofs"))
+    parser.add_argument("--block", choices=sorted(SETUPS), default="ela")
+    parser.add_argument("--build", help="proof folder, by default proofs/ in the block's mutant build")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit in s")
     parser.add_argument("-j", "--jobs", type=int, default=4, help="eqy partitions run at once")
     args = parser.parse_args()
+    global HERE
+    HERE = SETUPS[args.block]
+    mutants.select_block(args.block)
+    build = args.build or mutants.BUILD / "proofs"
 
     rows = {row["id"]: row for row in mutants.read_table()}
     if args.row not in rows:
         raise SystemExit(f"error: no row {args.row} in the table")
-    folder = Path(args.build).resolve() / args.row
+    folder = Path(build).resolve() / args.row
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
