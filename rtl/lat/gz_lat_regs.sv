@@ -426,6 +426,9 @@ module gz_lat_regs
   `GZ_ASSERT(a_wait_only_on_hist, rst_ni && !pready_o |-> hist_wait)
   `GZ_ASSERT(a_wait_one_cycle, hist_wait && hist_pipe_q[0] |=> pready_o)
   `GZ_ASSERT_KNOWN_IF(a_prdata_known, prdata_o, rd_done)
+  // the response is zero outside the cycle that completes a transfer
+  `GZ_ASSERT(a_prdata_idle_zero, !(psel_i && penable_i && pready_o && !pwrite_i) |-> prdata_o == '0)
+  `GZ_ASSERT(a_pslverr_on_done, pslverr_o |-> psel_i && penable_i && pready_o)
   `GZ_ASSERT_KNOWN_IF(a_irq_known, irq_o, 1'b1)
 
   // commands and run state
