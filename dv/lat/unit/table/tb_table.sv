@@ -453,9 +453,9 @@ module tb_table;
       if (!count_equal(count_upd, want_count)) begin
         fail($sformatf("count_upd %s, expected %s", count_str(count_upd), count_str(want_count)));
       end
+      // An event without valid carries slot zero, as the table drives it.
       for (int i = 0; i < 3; i++) begin
-        if (slot_evt[i].valid !== want_evt[i].valid
-            || (want_evt[i].valid && slot_evt[i].slot !== want_evt[i].slot)) begin
+        if (slot_evt[i] !== want_evt[i]) begin
           fail($sformatf(
                "slot_evt[%0d] %b/%0d, expected %b/%0d",
                i,
