@@ -275,3 +275,78 @@ Runs that fail on the design as it stands are listed, each with its reason,
 in ``dv/lat/tests/known_issues.txt``. ``make lat-test`` runs every row of
 ``dv/lat/tests/tests.txt``, and ``TEST_ARGS="--only top_"`` selects the
 top-level tests.
+
+Mutants
+-------
+
+``dv/lat/mutants/table.csv`` holds 30 deliberate one-line faults in the
+units of gz_lat, and ``make lat-mutants`` runs each against the test named
+in its row. The first run left nine survivors, closed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Outcome
+   * - m01
+     - a record from the banks goes behind an empty stream output
+     - killed by ``trig_stream`` (``a_skid_behind_out``). ``trig_full``
+       never enables the stream.
+   * - m06
+     - the stream output takes bank data without a fetch
+     - killed by ``trig_stream``, which compares every record on the
+       stream.
+   * - m03
+     - an APB transfer completes while ``pready_o`` is low
+     - killed by ``regs_unit`` through the register file assertion
+       ``a_prdata_idle_zero``: in the wait state of a ``HIST`` read the
+       fault drives the bin data onto ``prdata_o``.
+   * - m28
+     - ``prdata_o`` all ones outside a completing read
+     - killed by ``regs_unit`` through ``a_prdata_idle_zero``.
+   * - m19
+     - the ``rsp0`` slot event carries all ones without valid
+     - killed by ``table_random_s1``. The table testbench now compares each
+       slot event whole, so an event without valid must carry slot zero, as
+       the table drives it.
+   * - m04
+     - ``count_upd`` defaults to all ones
+     - equivalent, because every field is assigned after the default.
+   * - m05
+     - ``LAT_MAX`` is also written when the latency equals it
+     - equivalent, because the value written is the one held.
+   * - m11
+     - ``write_slot_q`` resets to all ones
+     - equivalent. The address differs only in the first cycle after reset,
+       while ``write_q`` is low, and the RAM ignores it then.
+   * - m30
+     - a request counts as taken without valid
+     - equivalent, because ``taken`` is read only with ``live``, which
+       holds valid.
+
+The two assertions added to the register file, ``a_prdata_idle_zero`` and
+``a_pslverr_on_done``, state that ``prdata_o`` and ``pslverr_o`` are zero
+outside the cycle that completes a transfer, which the register file
+already drives. The design's function is unchanged.
+
+``python3 dv/mutants/prove.py --block lat ID`` runs a row's proof from
+``dv/lat/mutants/ID/``. It reads the unit and its faulted copy into Yosys,
+flattens both, matches their signals by name with ``equiv_make`` and proves
+every match with ``equiv_simple`` (over two cycles for m11 and m30, with
+``equiv_induct`` after it). The table is built with ``IdW`` 4 and 64 slots.
+Every RAM is replaced by a view that wraps an empty core. The core pins are
+named wires of both copies, so each is matched and proven, and the core
+output is shared by the copies. The write address is zeroed without a
+write, because the RAM ignores it then. Signals left out of the match are
+``write_slot_q`` and the RAMs' raw write address for m11, and ``req5_q``
+and ``req6_q`` for m30. Each script was also run on a faulted copy that
+changes the outputs, and failed as it should:
+
+- m04 with ``count_upd.old_cls`` left at the default (9 unproven);
+- m05 with ``hi`` compared against ``lat_min`` (288 unproven);
+- m11 with ``write_q`` also reset high (3 unproven);
+- m30 with ``taken`` set only without valid (1 unproven).
+
+Each proof takes under two minutes. eqy and a SymbiYosys miter were not
+tried for these rows.
