@@ -1,7 +1,3 @@
--- Handshakes of one port against the outstanding table's rules, one edge at a time.
--- The rest of the port's IDs are folded into OTHER: their transactions only fill
--- slots, never collide with the two modelled IDs and never fault.
-
 const
   IdCount: 2;
   SlotCount: 2;
@@ -12,6 +8,8 @@ type
   Channel: 0..1;
   Phase: 0..3;                                  -- rsp0, rsp1, request, edge
   Kind: enum { K_PROGRESS, K_DONE, K_ERROR, K_RETRY };
+  -- OTHER stands for the rest of the port's IDs. Their transactions only fill
+  -- slots, never collide with the two modelled IDs and never fault.
   Source: enum { NONE, MINE, OTHER };
 
   -- what the fabric knows about a response, fixed when it is issued
