@@ -52,7 +52,7 @@ include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 .PHONY: gatesim equiv equiv-synth equiv-routed
-.PHONY: lat-lint lat-test lat-elab lat-synth
+.PHONY: lat-lint lat-test lat-elab lat-synth lat-model
 
 ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab
 
@@ -154,6 +154,12 @@ lat-elab:
 
 lat-synth:
 	$(LAT_SYNTH)
+
+# Murphi models of the outstanding table, not part of make ci. Each run has
+# five minutes.
+lat-model:
+	@command -v rumur > /dev/null || { echo "lat-model: rumur not found (apt package rumur)" >&2; exit 1; }
+	$(PYTHON) dv/lat/murphi/run_models.py --build $(BUILD)/model --limit 300
 
 versions:
 	@verilator --version
