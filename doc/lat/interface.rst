@@ -850,3 +850,183 @@ the ID formed as {direction, AXI ID} within ``IdW`` bits.
 
 The ready signals are the fabric's own, so a handshake is counted exactly
 when the fabric transfers it.
+
+Protocol models
+---------------
+
+The rules of the outstanding table are model-checked in Murphi, in two models
+at the smallest size at which requests collide: two IDs, two slots, and a
+request and two responses at every edge. The rest of the port's IDs are one
+source, OTHER, whose transactions fill slots, never share an ID with the two
+modelled ones and never fault. The models are in ``dv/lat/murphi`` and
+``make lat-model`` runs them with rumur, outside ``make ci``. A run fails on an
+assertion, an invariant, a deadlock, or when it is not complete within five
+minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Model
+     - States
+     - Time
+   * - ``messages``
+     - handshakes against the rules
+     - 57,384
+     - 0.9 s
+   * - ``table_full``
+     - table pipeline, OTHER on, scanner off
+     - 215,601
+     - 45.2 s
+   * - ``table_scan``
+     - table pipeline, OTHER off, scanner and slot reads on
+     - 226,221
+     - 8.7 s
+
+The times were measured by ``make lat-model`` on a shared machine and vary
+with its load. The table model runs twice because both parts together did not
+finish within five minutes.
+
+Messages model
+~~~~~~~~~~~~~~
+
+The fabric issues requests and PROGRESS, DONE, ERROR and RETRY responses on
+both channels, legally per ID, and as faults it sends orphan responses and
+duplicate requests. The monitor can be reset alone with transactions in
+flight. The fabric goes on while the monitor is in reset, and the settle
+window is a flag that is set at the end of reset and cleared once. The
+monitor follows the rules of Outstanding table, with the handshakes of an edge
+in the order ``rsp0``, ``rsp1``, request. Each response is classified by the
+fabric when it is issued, against the transactions live at the start of the
+cycle, and the monitor's outcome must agree:
+
+- a tracked transaction's response hits its own slot, and its final response
+  retires exactly that slot;
+- an untracked transaction's PROGRESS is silent and its final response is
+  unmatched;
+- a response with no transaction, or of a transaction issued before the
+  monitor's reset, is stale inside the window and an orphan after it;
+- a duplicate request is flagged, by a takeover of the old slot or as an
+  untracked duplicate, and a new request never is;
+- a request is untracked only when the fabric's own transactions hold every
+  slot after the responses of its edge.
+
+Between edges every ID holds at most one slot or its untracked bit, and the
+table agrees with the fabric's live transactions. From every state all
+transactions can finish and the table can empty.
+
+Left out: duplicates of a transaction issued before the monitor's reset,
+because the monitor cannot see them (the request is taken as a new one), and
+rewrites of ``SETTLE`` that open the window again.
+
+Table model
+~~~~~~~~~~~
+
+The table model steps one clock edge at a time through the stages of the
+plan. A transaction is a token that stands for its start time and class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Table
+     - Scanner, compare starting at edge a
+   * - E0
+     - handshake registers
+     - a: payload copy read
+   * - E1
+     - hit vectors and untracked bits, from the flops
+     - a+1: valid and reported marks read
+   * - E2
+     - decision: CAM, class flops, free vector, untracked set; slot events
+     - a+2: decide
+   * - E3
+     - payload copies read by retiring responses, then written
+     - a+3: reported mark committed, an event at that edge wins
+   * -
+     -
+     - a+4: timeout confirmed
+
+The decision forwards the slots and untracked bits written at the edge before
+it into its hits, because the hits were taken a cycle before that edge. The
+free vector includes the slots that the responses of the same edge retire.
+Slot events decided at an edge cancel the scanner's compares of that slot at
+the next edge. Slot reads are carried by the first compare of the slot that
+starts after the command edge and completed at its decide stage.
+
+Checks:
+
+- ownership: an ID holds at most one valid slot or its untracked bit;
+- classification: a response hits only its own transaction's slot or
+  untracked bit, a response of a live transaction is never an orphan, and a
+  duplicate is flagged exactly when the fabric issued one;
+- data: a retiring response reads its own transaction's class from the flops
+  and its own start from the payload copy, and a confirmed timeout belongs to
+  the slot's current owner, at most once per transaction;
+- slot reads: a read is picked up within one scanner pass, and when changed
+  is clear its start belongs to the owner in its marks;
+- no deadlock: the pipeline takes a new group of handshakes at every edge.
+
+Left out, to keep each run within five minutes:
+
+- PROGRESS responses, which take the path of a final response through the
+  hits and change nothing;
+- ``rsp0`` carries only final responses of live transactions, orphans arrive
+  on ``rsp1`` and only in the run with OTHER, and at most one OTHER
+  transaction is around;
+- reset, the settle window and the armed state, which the messages model and
+  the statistics cover;
+- the old mark, which takes the reported mark's path, the age itself (the
+  decide stage may find any valid unreported slot late), and the scanner's
+  timeout path after the confirm stage;
+- slot reads of slot 1, and the read's result fields other than valid, owner
+  and start;
+- the full table and the untracked set together with the scanner.
+
+The scanner has four positions a pass, slots 0 and 1 and two others, the
+shortest pass in which a slot never has two compares in flight. A free slot's
+old payload is dropped once no retiring response will read it, and an
+undefined start never matches a transaction.
+
+Decisions and findings
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - Test
+   * - ``rsp0`` final and ``rsp1`` PROGRESS of one transaction at one edge
+     - Found by the messages model. The rules make the PROGRESS stale or an
+       orphan, which is false when the fabric sends both at once. The model
+       treats it as a fault until Where requests meet settles it.
+     - ``top_model_progress_with_final``
+   * - allocation or takeover, then the scanner reads the payload copy at the
+       edge that writes the new owner's payload
+     - Found by the table model: the compare took the old start with the new
+       owner's marks and reported the new owner. Decided: the events of an
+       edge also cancel the compare that starts at the next edge.
+     - ``top_model_scan_write_edge``
+   * - a slot event decided at the edge of the SLOT_READ command
+     - Found by the table model: the read returned the old start with the new
+       owner. Decided: an event at the command edge sets
+       ``SLOT_INFO.changed``.
+     - ``top_model_slot_read_command_edge``
+   * - a cancel of the compare that carries a slot read
+     - Decided: a cancel drops the timeout decision only, and the read
+       completes with changed set, so it stays within one pass.
+     - ``top_model_slot_read_command_edge``
+   * - a request on an ID made untracked at the edge before
+     - Without forwarding of the untracked bits the duplicate was missed.
+       Decided: the untracked set's writes are forwarded like the CAM's.
+     - ``top_model_untracked_back_to_back``
+   * - a response one cycle after its request
+     - Without forwarding of the CAM writes the response was an orphan. The
+       plan's forwarding is enough, and one edge of it suffices.
+     - ``top_model_response_next_cycle``
+   * - a final response and a request that takes its slot at one edge
+     - The retiring response reads the payload copy at the edge that writes
+       the new one. Decided: the payload copies return the old word when read
+       and written at one edge.
+     - ``top_model_reuse_same_edge``
