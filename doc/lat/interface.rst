@@ -245,7 +245,9 @@ is above ``TIMEOUT``, for a ``TIMEOUT`` of 16 or more. For a smaller value it
 can take one more pass of ``Slots`` cycles.
 
 An allocation, takeover or retirement of a slot cancels every compare of
-that slot in flight, up to the edge that sets its marks. So no timeout or old
+that slot in flight, up to the edge that sets its marks, and also the compare
+of that slot that starts at the next edge, whose payload read may still see
+the old owner. So no timeout or old
 mark is ever given to a new owner on behalf of an old one, and no timeout is
 decided for a transaction after the edge that retired it. A timeout decided
 before the retirement is still reported at its 8th edge, and its record
@@ -261,7 +263,8 @@ later ``SLOT_STATUS.done`` and ``IRQ_STATUS.slot_done`` are set, busy is
 cleared, and the result stands in ``SLOT_INFO``, ``SLOT_START``,
 ``SLOT_AGE`` and ``SLOT_ADDR``. ``SLOT_INFO.changed`` is set when an
 allocation, takeover or retirement of the slot was decided while the read
-was in flight. Without it, the result is the slot's state at one point
+was in flight, from the command edge on. A cancel of the compare that carries
+the read drops only its timeout decision, so the read still completes. Without it, the result is the slot's state at one point
 between the command and done. When ``SLOT_INFO.valid`` is clear, every other
 field except changed reads zero. ``SLOT_STATUS.done`` stays set until the next
 SLOT_READ.
@@ -530,8 +533,10 @@ In the first cycle after the end of reset an APB transfer completes normally
 and a handshake at the edge that ends that cycle is tracked.
 
 Transactions issued before a reset of the block alone are unknown to it.
-Their responses count as stale inside the settle window and as orphans
-after it, so ``SETTLE`` should cover the port's longest latency.
+Each of their responses, PROGRESS included, counts as stale inside the
+settle window and as an orphan after it, so ``SETTLE`` should cover the
+port's longest latency. A duplicate of such a transaction cannot be flagged,
+because the block takes it as a new request.
 
 Register map
 ------------
@@ -795,6 +800,10 @@ Where requests meet
    * - final responses to one ID on both channels at one edge
      - ``rsp0`` retires the slot; ``rsp1`` finds no slot and is stale or an
        orphan
+   * - a final response on ``rsp0`` and a PROGRESS on ``rsp1`` to one ID at
+       one edge
+     - the PROGRESS finds no slot and is stale or an orphan, as for any
+       response after the final one
    * - a final response and a request on one ID at one edge
      - the response retires the old transaction and the request opens a new
        one, which is not a duplicate; it may take the slot just freed
@@ -849,6 +858,12 @@ with RLAST as DONE or ERROR and other beats as PROGRESS) and one for writes
 the opcode can carry the burst type or the ACE snoop type. A single instance
 can watch both directions only where one request channel carries both, with
 the ID formed as {direction, AXI ID} within ``IdW`` bits.
+
+A CHI read with separate responses (RespSepData on RXRSP and DataSepResp on
+RXDAT) has no fixed order between its response and its last data beat. The
+block does not track such pairs, so the port's adapter must mark as DONE
+whichever of the two comes last and the other as PROGRESS. Otherwise a
+RespSepData after the last data beat is an orphan.
 
 The ready signals are the fabric's own, so a handshake is counted exactly
 when the fabric transfers it.
@@ -1000,9 +1015,10 @@ Decisions and findings
      - Outcome
      - Test
    * - ``rsp0`` final and ``rsp1`` PROGRESS of one transaction at one edge
-     - Found by the messages model. The rules make the PROGRESS stale or an
-       orphan, which is false when the fabric sends both at once. The model
-       treats it as a fault until Where requests meet settles it.
+     - Found by the messages model. The order rule makes the PROGRESS stale
+       or an orphan. Settled in Where requests meet: it stays so, as for any
+       response after the final one. With the channel map of Integration a
+       legal port never sends this pair; the model treats it as a fault.
      - ``top_model_progress_with_final``
    * - allocation or takeover, then the scanner reads the payload copy at the
        edge that writes the new owner's payload
@@ -1028,7 +1044,8 @@ Decisions and findings
        plan's forwarding is enough, and one edge of it suffices.
      - ``top_model_response_next_cycle``
    * - a final response and a request that takes its slot at one edge
-     - The retiring response reads the payload copy at the edge that writes
-       the new one. Decided: the payload copies return the old word when read
-       and written at one edge.
+     - The model lets the payload copies return the old word when read and
+       written at one edge. The RAM macros do not promise that, so the table
+       writes the new payload the edge after the retiring response's read,
+       and a later read that meets that write takes the new word by a bypass.
      - ``top_model_reuse_same_edge``
