@@ -8,6 +8,7 @@ package gz_lat_tests_pkg;
   `include "gz_lat_test_traffic.sv"
   `include "gz_lat_test_directed.sv"
   `include "gz_lat_test_review.sv"
+  `include "gz_lat_test_model.sv"
 
   class lat_test_factory;
     static function lat_test create(string name, virtual gz_lat_if vif);
@@ -29,6 +30,10 @@ package gz_lat_tests_pkg;
       end
       if (name inside {"top_clear_inflight"}) begin
         lat_test_clear_inflight test = new(name, vif);
+        return test;
+      end
+      if (name.substr(0, 9) == "top_model_") begin
+        lat_test_model test = new(name, vif);
         return test;
       end
       if (name.substr(0, 11) == "top_review_l") begin
