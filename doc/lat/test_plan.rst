@@ -218,7 +218,7 @@ Tests
      - a transaction with ``TIMEOUT`` 16 that times out and retires, and a
        new one in its slot at each phase of the scanner's pass, completed 10
        cycles later. Only the first times out, and the latency is exactly 10
-       (small build)
+       (default and small builds)
    * - ``top_model_slot_read_command_edge``
      - a takeover of slot 0 from 4 edges before to the edge that completes a
        SLOT_READ of it, at each phase of the scanner's pass. The read is done
@@ -227,7 +227,7 @@ Tests
    * - ``top_model_untracked_back_to_back``
      - a full table, a request on one ID at two edges in a row and then its
        final, and an untracked request answered one cycle later, with their
-       counters and records (narrow build)
+       counters and records (default and narrow builds)
    * - ``top_model_response_next_cycle``
      - finals on both channels one cycle after the request, then a final on
        ``rsp1`` alone. Both completions have latency 1, and the ``rsp1``
@@ -235,8 +235,8 @@ Tests
    * - ``top_model_reuse_same_edge``
      - a full table with a final and a request for a new ID at one edge, and
        the new transaction's final 1 to 12 cycles later or after a slot read.
-       Its records show the freed slot, and both latencies are exact (narrow
-       build)
+       Its records show the freed slot, and both latencies are exact
+       (default and narrow builds)
 
 The throughput test keeps the table full with one final that retires a
 transaction each cycle, whose slot the request of the same edge takes. The
@@ -244,8 +244,8 @@ second final of each cycle belongs to a transaction issued before the
 block's reset and counts as stale, because a full table cannot lose two
 transactions a cycle to one request.
 
-The ``top_model_*`` tests repeat the cases of the decisions and findings
-table in Protocol models of the interface specification at the top level.
+The ``top_model_*`` tests take the cases of Decisions and findings, in
+Protocol models of the interface specification, to the top level.
 Their cycles are scripted edge by edge, and the SLOT_READ test drives the
 APB write and the request from one thread, so that the command edge and the
 request cannot slip against each other. Besides the model's checks, each
