@@ -263,8 +263,11 @@ later ``SLOT_STATUS.done`` and ``IRQ_STATUS.slot_done`` are set, busy is
 cleared, and the result stands in ``SLOT_INFO``, ``SLOT_START``,
 ``SLOT_AGE`` and ``SLOT_ADDR``. ``SLOT_INFO.changed`` is set when an
 allocation, takeover or retirement of the slot was decided while the read
-was in flight, from the command edge on. A cancel of the compare that carries
-the read drops only its timeout decision, so the read still completes. Without it, the result is the slot's state at one point
+was in flight, from the command edge on. A handshake takes effect in the
+table at the 2nd edge after its handshake edge, so changed covers the
+handshakes from two edges before the command edge until done. A cancel of
+the compare that carries the read drops only its timeout decision, so the
+read still completes. Without it, the result is the slot's state at one point
 between the command and done. When ``SLOT_INFO.valid`` is clear, every other
 field except changed reads zero. ``SLOT_STATUS.done`` stays set until the next
 SLOT_READ.
