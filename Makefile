@@ -54,7 +54,7 @@ include tools/tools.mk
 .PHONY: gatesim equiv equiv-synth equiv-routed
 .PHONY: lat-lint lat-test lat-elab lat-synth lat-mutants lat-model
 
-ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab
+ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -156,7 +156,7 @@ lat-synth:
 	$(LAT_SYNTH)
 
 # Units whose own tests pass; only their rows of gz_lat's mutant table run.
-LAT_MUTANT_UNITS ?=
+LAT_MUTANT_UNITS ?= port table scan stats trig regs
 
 lat-mutants:
 	$(PYTHON) scripts/mutants.py --block lat run --units "$(LAT_MUTANT_UNITS)" -j $(JOBS)
