@@ -98,3 +98,51 @@ same name with ``_sim`` added.
      - Within an edge ``rsp0`` takes effect before ``rsp1`` and the
        request, so the second final response finds the ID gone.
      - ``top_review_l9``, ``top_review_l9_small``, ``table_same_final``
+
+Changes after the review
+------------------------
+
+These came up in verification, in the protocol models and in synthesis.
+They were checked by the named tests and runs, not reviewed by anyone
+outside the change. The protocol models' own findings are listed in the
+specification, section Protocol models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A CLEAR while the trigger is busy and the FIFO full: merges and drops
+       of handshakes at or before the CLEAR edge, which land up to 8 edges
+       after it, were counted in ``TRIG_MERGED`` and ``EVT_DROPS``.
+     - moderate
+     - The event unit keeps the last 8 CLEAR edges and leaves those
+       increments out, as for every other block counter.
+     - ``top_clear_inflight``, ``top_random_s2``, ``trig_random_s1``
+   * - D2
+     - The wait-state assertion of the register file sampled ``pready_o``
+       low at the edge that ends reset in four-state runs, because
+       ``disable iff`` sees the reset already released.
+     - minor (assertion only)
+     - The assertion samples the reset as well.
+     - every ``top_*_sim`` run
+   * - D3
+     - Synthesis at 320 MHz: the histogram's merge select and saturating
+       increment missed by 27 ps in one stage.
+     - moderate
+     - The merge selects are decided a stage early, and the increment's
+       carry is a log-depth prefix AND.
+     - ``hist_*``, ``make lat-synth``
+   * - D4
+     - A response on ``rsp1`` with its own final on ``rsp0`` at one edge, a
+       slot event at the scanner's payload-write edge, and a slot event at
+       the SLOT_READ command edge.
+     - moderate
+     - Settled in the specification (Where requests meet, Age scanner and
+       timeouts, Slot reads); the design already cancelled these cases.
+     - ``top_model_*``
