@@ -67,7 +67,8 @@ module gz_trans_keys
   logic [NumBanks-1:0] main_we;
   logic [NumBanks-1:0][RowW-1:0] main_rdata;
   logic [NumBanks-1:0][RowW-1:0] copy_rdata;
-  logic [RowW-1:0] wr_mask;
+  logic [NumBanks-1:0][NumWays-1:0] wr_way_mask8_q;  // one-hot write way, a copy per bank
+  logic [NumBanks-1:0][RowW-1:0] wr_mask;
   wr_t wr8_q;
   row_t wr_row8;
   row_t [NumBanks-1:0] rows8_q;
@@ -88,8 +89,11 @@ module gz_trans_keys
   end
 
   always_comb begin
-    wr_mask = '0;
-    wr_mask[wr_way8_q*EntryW+:EntryW] = {EntryW{1'b1}};
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        wr_mask[b][w*EntryW+:EntryW] = {EntryW{wr_way_mask8_q[b][w]}};
+      end
+    end
   end
 
   logic [BankW-1:0] rd_bank;
@@ -112,7 +116,7 @@ module gz_trans_keys
         .we_i   (main_we[b]),
         .waddr_i(wr_set8_q),
         .wdata_i(wr_row8),
-        .wmask_i(wr_mask)
+        .wmask_i(wr_mask[b])
     );
 
     // Read-port copy, written together with the main rows
@@ -128,7 +132,7 @@ module gz_trans_keys
         .we_i   (main_we[b]),
         .waddr_i(wr_set8_q),
         .wdata_i(wr_row8),
-        .wmask_i(wr_mask)
+        .wmask_i(wr_mask[b])
     );
   end
 
@@ -469,6 +473,23 @@ module gz_trans_keys
     end
   end
 
+  // WRITE MASK
+  // Each bank decodes the write way from stage 7 into a mask register of its
+  // own, so no mask net reaches the macros of another bank. The bank term
+  // keeps the four copies apart in synthesis, and the mask matters only while
+  // the bank's write enable is set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_way_mask8_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int w = 0; w < NumWays; w++) begin
+          wr_way_mask8_q[b][w] <= (wr8_d.bank == BankW'(b)) && (wr8_d.way == WayW'(w));
+        end
+      end
+    end
+  end
+
   always_comb begin
     wr_row8 = rows8_q[wr_bank8_q];
     wr_row8[wr_way8_q] = wr8_q.entry;
@@ -554,6 +575,9 @@ module gz_trans_keys
   `GZ_ASSERT_MUTEX(a_clear_lookup, clear_i, lookup_i || valid6_q || valid7_q || res_valid_o)
   `GZ_ASSERT_KNOWN_IF(a_key_known, key_i, lookup_i)
   `GZ_ASSERT_KNOWN_IF(a_hit_known, {way_hit7, stash_hit7}, valid7_q)
+  for (genvar b = 0; b < NumBanks; b++) begin : g_mask_check
+    `GZ_ASSERT(a_wr_mask, main_we[b] |-> (wr_way_mask8_q[b] == (NumWays'(1) << wr_way8_q)))
+  end
   `GZ_ASSERT(
       a_wr_copy,
       wr8_q.valid |-> ({wr_bank8_q, wr_set8_q, wr_way8_q} == {wr8_q.bank, wr8_q.set, wr8_q.way}))
