@@ -170,7 +170,9 @@ def read_port_delays(path, ports):
         words = split_command(line, where)
         command = words[0]
         if command == "create_clock":
-            clocks |= expand_objects(words[-1], ports, where)
+            # A virtual clock has no port.
+            if words[-1].startswith("["):
+                clocks |= expand_objects(words[-1], ports, where)
             continue
         if command not in ("set_input_delay", "set_output_delay"):
             continue
