@@ -32,10 +32,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
-# A halo of 4 um leaves rows between the macros. With 2 um no row lay near
-# the loads of the nets into 384 macro pins (wmask_in of the key tables), which
-# then stayed on one driver, 0.8 to 2.6 ns late.
-export MACRO_PLACE_HALO = 4 4
+export MACRO_PLACE_HALO = 2 2
 
 # TIMING REPAIR
 # Times are in ps.
