@@ -9,22 +9,25 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # The block sits in a balanced chip clock tree, so the registers that send to
 # its inputs and take its outputs are clocked as late as its own registers.
 # The ports are therefore timed against a virtual clock of the same period
-# whose source latency is the insertion delay of the block's own tree, 450 ps
-# (401 to 486 ps at the slow corner in the routed layout). The latency is
+# whose source latency is the insertion delay of the block's own tree, 500 ps
+# at the slow corner (475 to 547 ps by the clock tree report). That is the
+# tree that hold repair sees before routing. The routed tree is some 60 ps
+# shorter, which leaves the inputs a little more hold slack. The latency is
 # given as source latency because a virtual clock has no network of its own.
 # Until the tree is built the same figure stands in as the ideal latency of
 # clk.
-set insertion_delay 450
+set insertion_delay 500
 create_clock -name clk_virtual -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
 set_clock_latency $insertion_delay [get_clocks clk]
 
-# The one latency serves both corners, while the tree inserts only 244 to
-# 293 ps at the fast corner, so the outputs draw hold buffers there. Their
-# hold is repaired before detailed routing, against a tree that comes out some
-# 40 ps shorter once routed, and the worst output lost 67 ps in that step. The
-# outputs therefore carry an extra hold margin.
-set_clock_uncertainty -hold 80 -from [get_clocks clk] -to [get_clocks clk_virtual]
+# The one latency serves both corners, while the tree inserts only about
+# 250 ps at the fast corner, so the outputs need hold buffers there. Their
+# hold is repaired before detailed routing, and in four layouts the worst
+# output then lost 32 to 82 ps of hold slack at the fast corner once routed,
+# partly because the routed tree is faster than its estimate. The outputs
+# therefore carry a hold margin of 200 ps.
+set_clock_uncertainty -hold 200 -from [get_clocks clk] -to [get_clocks clk_virtual]
 
 # PORT BUDGETS
 # The logic outside the block takes a fifth of the period on each side.
