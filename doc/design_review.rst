@@ -245,3 +245,26 @@ here. They did not get a review by reviewers outside the change.
      - no change
      - ``a_stamp_step`` and ``a_stamp_carry`` in every test; the carry into
        the upper half is not reached in simulation
+   * - T8
+     - The transition key store decoded its write way from one register into
+       the write masks of all 32 key macros, a net of 384 pins that met timing
+       only with a 4 um macro halo. Each bank now loads a one-hot mask
+       register of its own from the stage-7 write, in the cycle that loads the
+       write register, so each mask net stays within one bank (96 pins).
+       The old net was a layout risk, not a fault at the ports.
+     - no change
+     - ``a_wr_mask`` (the mask equals the old decode whenever the bank
+       writes) in every test; ``trans_unit_*``, all ``top_*`` tests; the
+       synthesized netlist proved equal to the RTL; ``make pnr`` with a 2 um
+       halo
+   * - T9
+     - The ports were timed against the ideal clock, while the block's own
+       tree reaches its registers about 500 ps later at the slow corner, so
+       the 50 ps minimum input delay drew 14,407 hold buffers. The ports are
+       now timed against a virtual clock with the block's insertion delay as
+       source latency, as in a balanced chip tree. The buffers cost area and
+       power only, and no fault at the ports was seen.
+     - port budgets now assume sending and receiving registers clocked
+       500 ps after the clock port; outputs keep 200 ps of extra hold margin
+     - ``make synth`` and ``make pnr`` on the release 1.0 tree and on this
+       one, with the hold buffer counts and WC and BC slacks in the README
