@@ -357,11 +357,8 @@ class gz_test_txn_matcher extends gz_test_txn;
   endtask
 
   // ROUND
-  task round(int number);
-    bit [31:0] merged_before;
-    bit [31:0] merged;
-    bit [31:0] stored;
-    int rises_before;
+  // A round learns the vectors, arms and stores the long content first
+  task open_round(output bit [31:0] merged_before, output int rises_before);
     bit [63:0] learned[$];
 
     for (int v = 0; v < Vectors; v++) learned.push_back(active(Family, v));
@@ -376,13 +373,12 @@ class gz_test_txn_matcher extends gz_test_txn;
     push_close(long_content, 400);
     run_samples();
     wait_matcher("long store");
+  endtask
 
-    for (int gap = 0; gap <= GapMax; gap++) gap_burst(gap);
-    for (int b = 0; b < Bursts; b++) begin
-      if (b % 3 == 2) collide_burst();
-      else burst();
-      if (b == Bursts / 2) queue_burst();
-    end
+  task close_round(string name, int number, bit [31:0] merged_before, int rises_before);
+    bit [31:0] merged;
+    bit [31:0] stored;
+
     disarm();
 
     // one trigger or one merge for every new transaction
@@ -395,10 +391,24 @@ class gz_test_txn_matcher extends gz_test_txn;
       if (contents[i].sent != 0 && is_stored(contents[i]))
         expect_stored(contents[i]);
     expect_stored(long_content);
-    print_txn_counters($sformatf("txn_matcher round %0d", number));
+    print_txn_counters($sformatf("%s round %0d", name, number));
     check_txn_tables(1'b0);
     check_counters();
     clear();
+  endtask
+
+  task round(int number);
+    bit [31:0] merged_before;
+    int rises_before;
+
+    open_round(merged_before, rises_before);
+    for (int gap = 0; gap <= GapMax; gap++) gap_burst(gap);
+    for (int b = 0; b < Bursts; b++) begin
+      if (b % 3 == 2) collide_burst();
+      else burst();
+      if (b == Bursts / 2) queue_burst();
+    end
+    close_round("txn_matcher", number, merged_before, rises_before);
   endtask
 
   // The model must count every close of the content that was not dropped
@@ -536,40 +546,12 @@ class gz_test_txn_late_order extends gz_test_txn_matcher;
 
   task late_round(int number);
     bit [31:0] merged_before;
-    bit [31:0] merged;
-    bit [31:0] stored;
     int rises_before;
-    bit [63:0] learned[$];
 
-    for (int v = 0; v < Vectors; v++) learned.push_back(active(Family, v));
-    for (int v = 0; v < CycleSet; v++) learned.push_back(active(LongFamily, v));
-    learn_vectors(learned);
-    build_contents();
-
-    arm();
-    read(RegTrigMerged, merged_before);
-    rises_before = env.mon.triggers_checked;
-    push_idle_samples(3);
-    push_close(long_content, 400);
-    run_samples();
-    wait_matcher("long store");
+    open_round(merged_before, rises_before);
     seed_signatures();
     for (int b = 0; b < LateBursts; b++) late_burst(b);
-    disarm();
-
-    read(RegTrigMerged, merged);
-    read_counter(CntNew, stored);
-    if (int'(stored) != (env.mon.triggers_checked - rises_before) + int'(merged - merged_before))
-      error($sformatf("round %0d: TXN_NEW %0d, trig_o rose %0d times and merged %0d", number,
-                      stored, env.mon.triggers_checked - rises_before, merged - merged_before));
-    foreach (contents[i])
-      if (contents[i].sent != 0 && is_stored(contents[i]))
-        expect_stored(contents[i]);
-    expect_stored(long_content);
-    print_txn_counters($sformatf("txn_late_order round %0d", number));
-    check_txn_tables(1'b0);
-    check_counters();
-    clear();
+    close_round("txn_late_order", number, merged_before, rises_before);
   endtask
 
   virtual task body();
