@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every proof of dv/formal with SymbiYosys, then each harness in the simulator."""
+"""Run every proof of a formal folder with SymbiYosys, then each harness in the simulator."""
 
 import argparse
 import concurrent.futures
@@ -12,8 +12,10 @@ import sys
 import time
 from pathlib import Path
 
-HERE = Path(__file__).resolve().parent
-ROOT = HERE.parent.parent
+# The folder, its build folder and the proof time limit are set in main(); the
+# defaults serve dv/formal.
+ROOT = Path(__file__).resolve().parent.parent.parent
+HERE = ROOT / "dv/formal"
 BUILD = ROOT / "build/formal"
 KNOWN = HERE / "known_issues.txt"
 SBY_TIMEOUT = 2400
@@ -23,6 +25,14 @@ CYCLES = 20000
 
 sys.path.insert(0, str(ROOT / "scripts"))
 import run_tests  # noqa: E402
+
+
+def configure(folder, build, sby_timeout):
+    global HERE, BUILD, KNOWN, SBY_TIMEOUT
+    HERE = (ROOT / folder).resolve()
+    BUILD = (ROOT / build).resolve()
+    KNOWN = HERE / "known_issues.txt"
+    SBY_TIMEOUT = sby_timeout
 
 
 def read_known():
@@ -134,7 +144,13 @@ def main():
     parser.add_argument("--only", metavar="PATTERN", help="run proofs and harnesses matching PATTERN")
     parser.add_argument("--no-sim", action="store_true", help="skip the simulator runs")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--dir", type=Path, default=HERE,
+                        help="folder of .sby files, harnesses, tb_formal.sv and known_issues.txt")
+    parser.add_argument("--build", type=Path, default=BUILD, help="build folder")
+    parser.add_argument("--sby-timeout", type=int, default=SBY_TIMEOUT, metavar="SECONDS",
+                        help="wall-clock limit of one proof")
     args = parser.parse_args()
+    configure(args.dir, args.build, args.sby_timeout)
 
     BUILD.mkdir(parents=True, exist_ok=True)
     known = read_known()
