@@ -52,9 +52,9 @@ include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 .PHONY: gatesim equiv equiv-synth equiv-routed
-.PHONY: lat-lint lat-test lat-elab lat-synth lat-mutants lat-model
+.PHONY: lat-lint lat-test lat-elab lat-synth lat-mutants lat-model lat-formal
 
-ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-mutants
+ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-mutants lat-formal
 
 # LINT
 lint: lint-verilator lint-slang
@@ -154,6 +154,12 @@ lat-elab:
 
 lat-synth:
 	$(LAT_SYNTH)
+
+# Each proof is sized for five minutes on one core and stopped after ten,
+# which leaves room for a loaded machine.
+lat-formal:
+	$(PYTHON) dv/formal/run_formal.py --dir dv/lat/formal --build $(BUILD)/lat-formal \
+	  --sby-timeout 600 -j $(JOBS)
 
 # Units whose own tests pass; only their rows of gz_lat's mutant table run.
 LAT_MUTANT_UNITS ?= port table scan stats trig regs
