@@ -5,10 +5,11 @@ data
 [options]
 control: mode prove
 control: depth 2
-# The record marks are checked to this depth only. Deeper runs and the
-# unbounded form (FV_INDUCTION) took more than the five minutes a proof has.
+# The record marks are checked to 12 cycles after reset only. Deeper runs,
+# and the unbounded claim of the harness (FV_INDUCTION), take longer than the
+# five minutes a proof has.
 data: mode bmc
-data: depth 10
+data: depth 12
 
 [engines]
 control: smtbmc yices

@@ -330,6 +330,8 @@ module fv_evfifo
       p_control :
       assert (props.level && props.drops && props.rec_hold && props.pop_clears && &control);
 `elsif FV_INDUCTION
+      // The whole claim without bound. It is kept for manual runs, as no
+      // solver closed it within the time a proof has in make lat-formal.
       p_all : assert (&{props, control, data, stored_ok});
 `else
       p_props : assert (&props);
