@@ -16,6 +16,7 @@ module fv_evfifo
   localparam int unsigned BankDepth = EvtDepth / Banks;
   localparam int unsigned Marks = 2;
   localparam logic [EvtLevelW-1:0] LevelFull = EvtLevelW'(EvtDepth);
+  localparam int unsigned StoredGroup = 8;  // bank positions per FV_STORED run
 
   // Bit m of a record's low bits is set only in the record that carries mark m.
   typedef logic [Marks-1:0] mark_t;
@@ -308,9 +309,9 @@ module fv_evfifo
   end
 
   // PROOF FORM
-  // Each task proves one claim that joins its properties and invariants, and
-  // the claim is checked on the current state, not sampled at the edge, so
-  // that it can itself be the inductive invariant.
+  // Each task proves one claim that joins its properties and invariants. The
+  // claim is checked on the current state, not sampled at the edge, so that
+  // it can itself be the inductive invariant.
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -329,12 +330,16 @@ module fv_evfifo
 `ifdef FV_CONTROL
       p_control :
       assert (props.level && props.drops && props.rec_hold && props.pop_clears && &control);
-`elsif FV_INDUCTION
-      // The whole claim without bound. It is kept for manual runs, as no
-      // solver closed it within the time a proof has in make lat-formal.
-      p_all : assert (&{props, control, data, stored_ok});
+`elsif FV_STORED
+      // One group of bank positions. Each position's claim is inductive on
+      // its own, given the control invariants and the marks.
+      p_stored :
+      assert (props.level && props.drops && &control && data.marks_held && data.marks_apart
+              && &stored_ok[`FV_STORED*StoredGroup+:StoredGroup]);
 `else
-      p_props : assert (&props);
+      // The bank contents are assumed here and proven by the FV_STORED runs.
+      a_stored : assume (&stored_ok);
+      p_marks : assert (&{props, control, data});
 `endif
     end
   end

@@ -130,12 +130,12 @@ module fv_hist
     rsp0_res.kind    = free_i[54] ? RSP_ERROR : RSP_DONE;
     rsp0_res.outcome = RSP_HIT;
     rsp0_res.cls     = free_i[57:55];
-    rsp0_res.latency = StampW'(free_i[60:58]) + 1'b1;
+    rsp0_res.latency = StampW'(free_i[60:58]) + StampW'(1);
 
     rsp1_res         = rsp0_res;
     rsp1_res.valid   = free_i[61];
     rsp1_res.armed   = free_i[62];
-    rsp1_res.latency = StampW'(free_i[60:58]) + 2'd2;
+    rsp1_res.latency = StampW'(free_i[60:58]) + StampW'(2);
   end
 
   gz_lat_stats #(
