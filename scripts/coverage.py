@@ -24,6 +24,31 @@ TARGET = 90.0
 
 COVER_FLAGS = ["--coverage-line", "--coverage-user"]
 
+# GUZHENG-LAT
+# --block lat reads gz_lat's file list, tests and exclusions. Its line and
+# branch figures count only the files of that list, and the named cover points
+# of the test plan must each be hit by the model in some test.
+PLAN = None
+PLAN_SECTION = "Cover points"
+MODEL_TOPS = ()
+STRICT = False
+COVER_LINE = re.compile(r"cover:(.*)")
+
+
+def select_block(block, build=None):
+    global BUILD, EXCLUSIONS, RTL_LIST, PLAN, MODEL_TOPS, STRICT
+    if block == "lat":
+        BUILD = ROOT / "build/lat-coverage"
+        EXCLUSIONS = ROOT / "dv/lat/coverage/exclusions.txt"
+        RTL_LIST = "rtl/lat/gz_lat.f"
+        PLAN = ROOT / "doc/lat/test_plan.rst"
+        MODEL_TOPS = ("tb_lat",)
+        STRICT = True
+        run_tests.TESTS = ROOT / "dv/lat/tests/tests.txt"
+        run_tests.KNOWN = ROOT / "dv/lat/tests/known_issues.txt"
+    if build:
+        BUILD = (ROOT / build).resolve()
+
 
 # EXCLUSIONS
 def read_exclusions():
@@ -37,7 +62,7 @@ def read_exclusions():
         if not text:
             continue
         words = text.split(None, 2)
-        where = f"exclusions.txt:{number}"
+        where = f"{EXCLUSIONS.name}:{number}"
         if len(words) < 3:
             errors.append(f"{where}: expected path, lines or cover point name, and a reason")
             continue
@@ -141,8 +166,11 @@ def line_set(text):
     return lines
 
 
-def summarize(merged, rules):
-    """Per RTL file: lines {line: hit}, branches {key: hit}, covers {name: hits}."""
+def summarize(merged, rules, scope=None):
+    """Per RTL file: lines {line: hit}, branches {key: hit}, covers {name: hits}.
+
+    With a scope, only the files in it are counted.
+    """
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     covers = defaultdict(dict)
@@ -153,6 +181,8 @@ def summarize(merged, rules):
             continue
         kind = fields.get("t")
         line = int(fields.get("l", "0"))
+        if scope is not None and path not in scope:
+            continue
         if kind == "user":
             name = fields.get("o", "")
             if not excluded(rules, path, name=name):
@@ -184,6 +214,50 @@ def snapshot(groups):
     return {path: path.read_bytes() if path.exists() else None for path in sorted(paths)}
 
 
+def plan_points():
+    """Cover point names listed in the test plan's section, or (None, error)."""
+    if not PLAN.exists():
+        return None, f"{PLAN.relative_to(ROOT)} is missing"
+    lines = PLAN.read_text().splitlines()
+    start = None
+    for index in range(len(lines) - 1):
+        under = lines[index + 1].strip()
+        if lines[index].strip() == PLAN_SECTION and under and set(under) <= set("-=~^"):
+            start = index + 2
+            break
+    if start is None:
+        return None, f"{PLAN.relative_to(ROOT)} has no section '{PLAN_SECTION}'"
+    names = []
+    for index in range(start, len(lines)):
+        if index + 1 < len(lines) and lines[index].strip() and lines[index + 1].strip() \
+                and set(lines[index + 1].strip()) <= set("-=~^") and len(lines[index + 1].strip()) > 2:
+            break
+        for name in re.findall(r"``([A-Za-z0-9_]+)``", lines[index]):
+            if name not in names:
+                names.append(name)
+    if not names:
+        return None, f"no cover point found in section '{PLAN_SECTION}' of {PLAN.relative_to(ROOT)}"
+    return names, None
+
+
+def model_points(log_text, hits):
+    """Add the model's cover lines of one log to hits; return (lines read, errors)."""
+    found = 0
+    errors = []
+    for line in log_text.splitlines():
+        match = COVER_LINE.fullmatch(line.strip())
+        if not match:
+            continue
+        found += 1
+        for word in match.group(1).split():
+            point = re.fullmatch(r"([A-Za-z0-9_]+)=(\d+)", word)
+            if not point:
+                errors.append(f"cannot parse '{word}' in '{line.strip()[:120]}'")
+                continue
+            hits[point.group(1)] = hits.get(point.group(1), 0) + int(point.group(2))
+    return found, errors
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -194,11 +268,20 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per test in s")
     parser.add_argument("--only", metavar="PATTERN", help="run tests whose name contains PATTERN")
     parser.add_argument("--report-only", action="store_true", help="merge the .dat files present")
+    parser.add_argument("--block", choices=["ela", "lat"], default="ela")
+    parser.add_argument("--build", type=Path, help="build folder, build/coverage by default")
     args = parser.parse_args()
+    select_block(args.block, args.build)
 
     problems = []
     rules, errors = read_exclusions()
     problems += errors
+    planned = []
+    if PLAN is not None:
+        planned, error = plan_points()
+        if error:
+            problems.append(error)
+            planned = []
     tests, errors = run_tests.read_tests()
     problems += errors
     tests = [test for test in tests if test.simulator == "verilator"]
@@ -235,17 +318,27 @@ def main():
         return (test,) + run(test, folders[test.group], args.timeout)
 
     datas = []
+    model_hits = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for test, reason, data in pool.map(task, tests):
             state = "pass" if reason is None else f"fail: {reason}"
             if test.name in known and reason is not None:
                 state = f"known issue: {reason}"
+            elif STRICT and reason is not None:
+                problems.append(f"{test.name} failed: {reason}")
             if data is None:
                 state += ", no coverage data"
                 if test.name not in known:
                     problems.append(f"{test.name} wrote no coverage data")
             else:
                 datas.append(data)
+            if PLAN is not None and test.top in MODEL_TOPS and test.group not in broken:
+                log = BUILD / "run" / test.name / "run.log"
+                text = log.read_text(errors="replace") if log.exists() else ""
+                found, errors = model_points(text, model_hits)
+                problems += [f"{test.name}: {error}" for error in errors]
+                if found == 0 and test.name not in known:
+                    problems.append(f"{test.name} printed no cover line")
             print(f"{test.name}: {state}")
 
     # MERGE
@@ -270,7 +363,6 @@ def main():
         return 1
 
     # REPORT
-    lines, branches, covers = summarize(merged, rules)
     try:
         listed = [
             str(Path(word).relative_to(ROOT))
@@ -280,6 +372,7 @@ def main():
     except (OSError, ValueError) as error:
         listed = []
         problems.append(f"{RTL_LIST}: {error}")
+    lines, branches, covers = summarize(merged, rules, set(listed) if STRICT else None)
     for path in listed:
         if path not in lines and not path.endswith("_pkg.sv") and not excluded(rules, path):
             problems.append(f"{path} has no coverage points")
@@ -315,6 +408,17 @@ def main():
             report.append(f"  {path} {name} {hits}")
             if hits == 0:
                 missed.append(f"{path} {name}")
+    if PLAN is not None:
+        report.append("")
+        report.append("test-plan cover points")
+        for name in planned:
+            hits = model_hits.get(name, 0)
+            report.append(f"  {name} {hits}")
+            if hits == 0:
+                missed.append(f"test plan {name}")
+        extra = sorted(set(model_hits) - set(planned))
+        if extra:
+            report.append(f"  not in the test plan: {' '.join(extra)}")
 
     report.append("")
     report.append("uncovered lines")
