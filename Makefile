@@ -52,9 +52,9 @@ include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 .PHONY: gatesim equiv equiv-synth equiv-routed
-.PHONY: lat-lint lat-test lat-elab lat-synth lat-mutants lat-model
+.PHONY: lat-lint lat-test lat-elab lat-synth lat-mutants lat-model lat-coverage
 
-ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-mutants
+ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-coverage lat-mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -154,6 +154,9 @@ lat-elab:
 
 lat-synth:
 	$(LAT_SYNTH)
+
+lat-coverage:
+	$(PYTHON) scripts/coverage.py --block lat --build $(BUILD)/lat-coverage -j $(JOBS)
 
 # Units whose own tests pass; only their rows of gz_lat's mutant table run.
 LAT_MUTANT_UNITS ?= port table scan stats trig regs
