@@ -354,7 +354,9 @@ def main():
             problems.append(f"verilator_coverage failed, see {log.relative_to(ROOT)}")
         else:
             command = ["verilator_coverage", "--annotate", str(BUILD / "annotated"), str(merged)]
-            run_tests.run_command(command, BUILD, log, 600)
+            code, _ = run_tests.run_command(command, BUILD, log, 600)
+            if STRICT and code != 0:
+                problems.append(f"annotation failed, see {log.relative_to(ROOT)}")
     if not merged.exists():
         problems.append("no merged coverage data")
         for problem in problems:
