@@ -348,6 +348,7 @@ package gz_lat_model_pkg;
     lat_record_t expected[$];
     int level_known;
     longint last_key = -1;
+    bit [3:0] channels_at_ts;  // channels of the records seen with the last timestamp
     int rec_quiet;  // samples since rec_valid_o was last high
     bit rec_valid_prev;
     bit stream_en_prev;
@@ -442,6 +443,7 @@ package gz_lat_model_pkg;
       expected.delete();
       level_known = 0;
       last_key = -1;
+      channels_at_ts = '0;
       rec_quiet = 0;
       rec_valid_prev = 1'b0;
       stream_en_prev = 1'b0;
@@ -1297,7 +1299,6 @@ package gz_lat_model_pkg;
           end
         end
         level_known += written;
-        if (d.records.size() == 4) lat_cov::hit("records_four_one_edge");
         if (d.records.size() >= 3) lat_cov::hit("records_three_one_edge");
         if (level_known == EvtDepth) lat_cov::hit("evt_fifo_full");
         fire = d.fire;
@@ -1358,6 +1359,11 @@ package gz_lat_model_pkg;
       key = t * 4 + longint'(r.channel);
       if (key <= last_key)
         error($sformatf("record out of order: ts %0d channel %0d after key %0d", t, r.channel, last_key));
+
+      // A timeout record joins the handshake records of its compare's edge.
+      if (last_key < 0 || t != last_key / 4) channels_at_ts = '0;
+      channels_at_ts[r.channel] = 1'b1;
+      if (channels_at_ts == 4'hF) lat_cov::hit("records_four_one_edge");
       last_key = key;
       if (r.channel == 2'(ChScan)) begin
         timeout_seen(r, t);
