@@ -9,6 +9,7 @@ package gz_lat_tests_pkg;
   `include "gz_lat_test_directed.sv"
   `include "gz_lat_test_review.sv"
   `include "gz_lat_test_model.sv"
+  `include "gz_lat_test_cover.sv"
 
   class lat_test_factory;
     static function lat_test create(string name, virtual gz_lat_if vif);
@@ -34,6 +35,10 @@ package gz_lat_tests_pkg;
       end
       if (name.substr(0, 9) == "top_model_") begin
         lat_test_model test = new(name, vif);
+        return test;
+      end
+      if (name.substr(0, 9) == "top_cover_") begin
+        lat_test_cover test = new(name, vif);
         return test;
       end
       if (name.substr(0, 11) == "top_review_l") begin

@@ -693,6 +693,60 @@ module tb_lat_stats;
     end
   endtask
 
+  // COUNTER SATURATION
+  // Every statistic and block counter is preset a few counts below its top,
+  // in the unit and in the model, between edges with the pipeline empty.
+  localparam longint unsigned SumGap = 64'd100000;
+
+  task automatic preset_counters();
+    traffic_on = 1'b0;
+    repeat (30) @(posedge clk);
+    @(negedge clk);
+    for (int c = 0; c <= Classes; c++) begin
+      lat_stat_t stat;
+      stat = (c < Classes) ? u_dut.cls_q[c] : u_dut.total_q;
+      stat.compl = BigMax - BigW'(2);
+      stat.lat_sum = SumMax - SumW'(SumGap);
+      stat.errors = CntMax - CntW'(1);
+      stat.retries = CntMax - CntW'(1);
+      stat.abandoned = CntMax - CntW'(1);
+      stat.requests = BigMax - BigW'(2);
+      if (c < Classes) u_dut.cls_q[c] = stat;
+      else u_dut.total_q = stat;
+    end
+    u_dut.block_q = '{default: CntMax - CntW'(1)};
+    for (int c = 0; c <= Classes; c++) begin
+      mstat_t m;
+      m = (c < Classes) ? m_cls[c] : m_total;
+      m.compl = longint'(BigMax) - 2;
+      m.lat_sum = 64'hFFFF_FFFF_FFFF_FFFF - SumGap;
+      m.errors = longint'(CntMax) - 1;
+      m.retries = longint'(CntMax) - 1;
+      m.abandoned = longint'(CntMax) - 1;
+      m.requests = longint'(BigMax) - 2;
+      if (c < Classes) m_cls[c] = m;
+      else m_total = m;
+    end
+    m_block = '{default: longint'(CntMax) - 1};
+  endtask
+
+  // Counters that did not reach their tops, for the report
+  function automatic int unsaturated();
+    int count;
+    count = 0;
+    for (int c = 0; c <= Classes; c++) begin
+      lat_stat_t stat;
+      stat = (c < Classes) ? class_stat[c] : total_stat;
+      count += int'(stat.compl != BigMax) + int'(stat.lat_sum != SumMax);
+      count += int'(stat.errors != CntMax) + int'(stat.retries != CntMax);
+      count += int'(stat.abandoned != CntMax) + int'(stat.requests != BigMax);
+    end
+    count += int'(block_cnt.untracked != CntMax) + int'(block_cnt.duplicates != CntMax);
+    count += int'(block_cnt.orphans != CntMax) + int'(block_cnt.stale != CntMax);
+    count += int'(block_cnt.unmatched != CntMax) + int'(block_cnt.timeouts != CntMax);
+    return count;
+  endfunction
+
   task automatic run(int cycles);
     traffic_on = 1'b1;
     repeat (cycles) @(posedge clk);
@@ -770,6 +824,19 @@ module tb_lat_stats;
         saturate_bin(2, 10);
         saturate_bin(7, 100000);
         run(3000);
+        sweep();
+      end
+      "saturate_counters": begin
+        clear_pmil = 0;
+        run(2000);
+        preset_counters();
+        run(4000);
+        traffic_on = 1'b0;
+        repeat (30) @(posedge clk);
+        if (unsaturated() != 0) begin
+          $error("%0d counters short of their tops after the run", unsaturated());
+          errors++;
+        end
         sweep();
       end
       "fill": begin

@@ -754,6 +754,47 @@ module tb_lat_trig;
     flush();
   endtask
 
+  // DIRECTED: SATURATION OF EVT_DROPS AND TRIG_MERGED
+  // Both counters are preset three below their tops, in the unit and in the
+  // model, while the unit is idle. Four records a cycle into a stopped stream
+  // then drop, and with the acknowledge held off every fire merges.
+  task automatic case_saturate();
+    flush();
+    u_dut.drops_q = CntAll - 32'd3;
+    u_dut.merges_q = CntAll - 32'd3;
+    m_drops = CntAll - 32'd3;
+    m_merges = CntAll - 32'd3;
+    p_armed = 1000;
+    p_rsp = 1000;
+    p_req = 1000;
+    p_tmo = 1000;
+    p_slow = 0;
+    p_limit = 0;
+    stream_want = 1'b0;
+    auto_ack = 1'b0;
+    ack_force = 1'b0;
+    tick(2);
+    for (int fill = 0; fill < 80; fill++) begin
+      hs_t h;
+      h = random_hs_at(edge_n + 4 + fill);
+      h = orphans_and_full(h);
+      hs[edge_n+4+fill] = h;
+    end
+    tick(100);
+    if (evt_drops !== CntAll || m_drops != CntAll)
+      fail($sformatf("EVT_DROPS %0h after the drops, model %0h", evt_drops, m_drops));
+    if (trig_merges !== CntAll || m_merges != CntAll)
+      fail($sformatf("TRIG_MERGED %0h after the merges, model %0h", trig_merges, m_merges));
+    p_rsp = 0;
+    p_req = 0;
+    p_tmo = 0;
+    ack_force = 1'b1;
+    tick(3);
+    ack_force = 1'b0;
+    auto_ack = 1'b1;
+    flush();
+  endtask
+
   // RANDOM
   task automatic case_random(int cycles);
     p_armed = 800;
@@ -832,6 +873,7 @@ module tb_lat_trig;
     if (test == "all" || test == "stream") case_stream();
     if (test == "all" || test == "merge") case_merge();
     if (test == "all" || test == "random") case_random(cycles);
+    if (test == "all" || test == "saturate") case_saturate();
 
     flush();
     $display(
