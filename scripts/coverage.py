@@ -324,7 +324,7 @@ def main():
             state = "pass" if reason is None else f"fail: {reason}"
             if test.name in known and reason is not None:
                 state = f"known issue: {reason}"
-            elif STRICT and reason is not None:
+            elif STRICT and reason is not None and not args.report_only:
                 problems.append(f"{test.name} failed: {reason}")
             if data is None:
                 state += ", no coverage data"
