@@ -214,30 +214,34 @@ def snapshot(groups):
     return {path: path.read_bytes() if path.exists() else None for path in sorted(paths)}
 
 
+def underline(text):
+    text = text.strip()
+    return len(text) > 2 and set(text) <= set("-=~^")
+
+
 def plan_points():
     """Cover point names listed in the test plan's section, or (None, error)."""
+    name = PLAN.relative_to(ROOT)
     if not PLAN.exists():
-        return None, f"{PLAN.relative_to(ROOT)} is missing"
-    lines = PLAN.read_text().splitlines()
-    start = None
-    for index in range(len(lines) - 1):
-        under = lines[index + 1].strip()
-        if lines[index].strip() == PLAN_SECTION and under and set(under) <= set("-=~^"):
-            start = index + 2
-            break
-    if start is None:
-        return None, f"{PLAN.relative_to(ROOT)} has no section '{PLAN_SECTION}'"
-    names = []
-    for index in range(start, len(lines)):
-        if index + 1 < len(lines) and lines[index].strip() and lines[index + 1].strip() \
-                and set(lines[index + 1].strip()) <= set("-=~^") and len(lines[index + 1].strip()) > 2:
-            break
-        for name in re.findall(r"``([A-Za-z0-9_]+)``", lines[index]):
-            if name not in names:
-                names.append(name)
-    if not names:
-        return None, f"no cover point found in section '{PLAN_SECTION}' of {PLAN.relative_to(ROOT)}"
-    return names, None
+        return None, f"{name} is missing"
+    lines = PLAN.read_text().splitlines() + [""]
+    starts = [
+        index + 2
+        for index in range(len(lines) - 1)
+        if lines[index].strip() == PLAN_SECTION and underline(lines[index + 1])
+    ]
+    if not starts:
+        return None, f"{name} has no section '{PLAN_SECTION}'"
+    points = []
+    for index in range(starts[0], len(lines) - 1):
+        if lines[index].strip() and underline(lines[index + 1]):
+            break  # the next heading
+        for point in re.findall(r"``([A-Za-z0-9_]+)``", lines[index]):
+            if point not in points:
+                points.append(point)
+    if not points:
+        return None, f"no cover point found in section '{PLAN_SECTION}' of {name}"
+    return points, None
 
 
 def model_points(log_text, hits):
