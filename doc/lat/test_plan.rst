@@ -237,6 +237,13 @@ Tests
        the new transaction's final 1 to 12 cycles later or after a slot read.
        Its records show the freed slot, and both latencies are exact
        (default and narrow builds)
+   * - ``top_cover_halt_disarm``
+     - DISARM with ``halt_i`` high at the edge that ends its access phase,
+       from ARMED and from HALTED, and halts left by ARM and by DISARM
+   * - ``top_cover_four_records``
+     - every completion slow, many duplicates and hung transactions of
+       ``TIMEOUT`` 16, so that timeout records meet the three handshake
+       records of their edge
 
 The throughput test keeps the table full with one final that retires a
 transaction each cycle, whose slot the request of the same edge takes. The
@@ -292,6 +299,86 @@ test fails if a point it names as required was never hit.
    * - APB and reset
      - ``apb_slverr``, ``apb_partial_strobe``, ``apb_first_cycle``,
        ``reset``, ``reset_mid_traffic``
+
+Coverage
+--------
+
+``make lat-coverage`` builds every Verilator testbench of
+``dv/lat/tests/tests.txt`` with line and cover-point coverage, runs its
+Verilator rows and merges the results with ``verilator_coverage``. Lines and
+branches are counted in the files of ``rtl/lat/gz_lat.f`` only. The report,
+``build/lat-coverage/report.txt``, gives them per file with the RTL cover
+points, the points of Cover points and every uncovered line. The test-plan
+points are summed over the ``cover:`` lines that the model prints at the end
+of every top-level test.
+
+The run fails below 90% of lines or of branches, on an RTL cover point or a
+test-plan point that was never hit, on a cover line that cannot be parsed or
+a top-level test that prints none, on a failed test that is not a known
+issue, on a test that wrote no data, and when a source changed during the
+run.
+
+The last ``make lat-coverage`` measured 99.3% of lines (1,219 of 1,227) and
+100% of branches (278 of 278). Every RTL cover point but the excluded one was
+hit, and so was each of the 55 test-plan points, over 106 Verilator runs.
+From an empty build folder the run took 306 s with ``JOBS=3`` on a shared
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+     - What is missed
+   * - ``gz_lat_stats.sv``
+     - 97.2%
+     - 100%
+     - eight lines, the case arms of ``sum_add``, ``pick_sum`` and
+       ``pick_one``. Each arm ends in ``return``, and Verilator 5.052 shows
+       no hits on such an arm. In a small module whose three-arm function was
+       called eight times, every arm read zero, although the sum it returned
+       needs all three. They are left in as misses
+   * - every other file
+     - 100%
+     - 100%
+     -
+
+``dv/lat/coverage/exclusions.txt`` holds two points, each with its reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reason
+   * - ``gz_lat_regs_cfg.sv`` line 113, the default arm of the class field
+       decode
+     - offsets 0x14 to 0x1C of a class block are unlisted, so the register
+       file answers them with ``pslverr_o`` and never passes the write on
+   * - ``c_write_before_arm`` in ``gz_lat_regs_cfg.sv``
+     - a configuration write and an ARM are two APB transfers, whose access
+       phases are at least two cycles apart, so the sequence with ``##1``
+       cannot occur
+
+Counter saturation
+~~~~~~~~~~~~~~~~~~
+
+A counter of 32 bits or more cannot be filled in simulation, so the unit
+testbenches preset it a few counts below its top, in the unit and in the
+testbench model, between edges with the pipeline empty. Traffic then carries it
+over the top, and the model compares it at every edge:
+
+- ``stats_saturate_counters``: the completion, latency sum, error, retry,
+  abandoned and request counts of every class and of the total, and the six
+  block counters;
+- ``trig_saturate``: ``EVT_DROPS`` and ``TRIG_MERGED``, with four records a
+  cycle into a stopped stream and the acknowledge held off;
+- ``hist_saturate`` and ``stats_saturate``: a bin and the sum of the two
+  channels' bins.
+
+The preset is a hierarchical assignment to the unit's registers, which the
+simulator reports as a second writer of those registers. The top level never
+reaches a saturated counter.
 
 Readings of the specification
 -----------------------------
