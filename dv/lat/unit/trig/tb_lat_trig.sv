@@ -791,7 +791,7 @@ module tb_lat_trig;
     ack_force = 1'b1;
     tick(3);
     ack_force = 1'b0;
-    auto_ack = 1'b1;
+    auto_ack  = 1'b1;
     flush();
   endtask
 
