@@ -18,3 +18,19 @@ EQUIV_ROUTED = tools/equiv.sh $(BUILD)/equiv/routed netlist=$(ROUTED_NETLIST) $(
 # GATE-LEVEL SIMULATION
 # Four states from unknown register values, with the cells' timing off.
 export GZ_GATE_SIM = poppy sim -nospecify -f {filelist} --top {top} --seed {seed}
+
+# GUZHENG-LAT
+# Same proof, with gz_lat's file list, its two register-file macros and the
+# stages of make lat-synth. A routed netlist of another synthesis run takes
+# the stages of that run (LAT_EQUIV_STAGES).
+LAT_EQUIV_STAGES ?= $(BUILD)/lat-synth/stages
+LAT_EQUIV_ARGS = \
+  top=$(LAT_TOP) \
+  filelist=$(LAT_RTL_F) \
+  libs="$(SLOW_LIBS)" \
+  macro_libs="$(LAT_MACRO_LIBS)" \
+  stages=$(LAT_EQUIV_STAGES) \
+  threads=$(JOBS) \
+  budget=3600
+LAT_EQUIV_SYNTH = tools/equiv.sh $(BUILD)/lat-equiv/synth netlist=$(LAT_SYNTH_NETLIST) $(LAT_EQUIV_ARGS)
+LAT_EQUIV_ROUTED = tools/equiv.sh $(BUILD)/lat-equiv/routed netlist=$(LAT_ROUTED_NETLIST) $(LAT_EQUIV_ARGS)
