@@ -15,11 +15,16 @@ module tb_lat;
 
   logic [127:0] rec_data;
 
+  // A netlist (GZ_NETLIST) has no parameters and keeps the default build.
+`ifdef GZ_NETLIST
+  gz_lat dut (
+`else
   gz_lat #(
       .IdW  (TbIdW),
       .AddrW(TbAddrW),
       .Slots(TbSlots)
   ) dut (
+`endif
       .clk_i       (clk),
       .rst_ni      (bus.rst_n),
       .req_valid_i (bus.req_valid),
