@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the gate-level tests of dv/gate/tests.txt on a netlist."""
+"""Run the gate-level tests of a test table (dv/gate/tests.txt by default) on a netlist."""
 
 import argparse
 import shlex
@@ -13,14 +13,14 @@ ROOT = run_tests.ROOT
 TESTS = ROOT / "dv/gate/tests.txt"
 
 
-def read_gate_tests():
+def read_gate_tests(table):
     tests = []
     errors = []
-    if not TESTS.exists():
-        errors.append(f"{TESTS.relative_to(ROOT)} is missing")
-    for number, words in run_tests.read_table(TESTS):
+    if not table.exists():
+        errors.append(f"{table.relative_to(ROOT)} is missing")
+    for number, words in run_tests.read_table(table):
         if len(words) < 3 or any(not word.startswith("+") for word in words[3:]):
-            errors.append(f"tests.txt:{number}: expected name top filelist [+plusargs]")
+            errors.append(f"{table.name}:{number}: expected name top filelist [+plusargs]")
             continue
         tests.append(run_tests.Test(words[0], "sim", words[1], words[2], words[3:]))
     return tests, errors
@@ -29,6 +29,7 @@ def read_gate_tests():
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True, help="flat netlist of the top")
+    parser.add_argument("--tests", type=Path, help="test table, dv/gate/tests.txt by default")
     parser.add_argument("--cells", required=True, help="cell models, separated by blanks")
     parser.add_argument("--out", default=str(ROOT / "build/gatesim"))
     parser.add_argument("--only", metavar="PATTERN", help="run tests whose name contains PATTERN")
@@ -44,7 +45,8 @@ def main():
     for path in [netlist] + cells:
         if not path.is_file() or path.stat().st_size == 0:
             missing.append(f"{path} is missing or empty")
-    tests, errors = read_gate_tests()
+    table = (ROOT / args.tests).resolve() if args.tests else TESTS
+    tests, errors = read_gate_tests(table)
     if args.only:
         tests = [test for test in tests if args.only in test.name]
     if not tests and not errors:
