@@ -167,6 +167,28 @@ lat-model:
 	@command -v rumur > /dev/null || { echo "lat-model: rumur not found (apt package rumur)" >&2; exit 1; }
 	$(PYTHON) dv/lat/murphi/run_models.py --build $(BUILD)/model --limit 300
 
+.PHONY: lat-gatesim lat-equiv lat-equiv-synth lat-equiv-routed
+
+# Release checks of gz_lat's netlists, as for gz_ela and outside make ci.
+# LAT_ROUTED_NETLIST names the router's final netlist. GATE_NETLIST, given on
+# the command line, selects the netlist of lat-gatesim as it does for gatesim.
+LAT_SYNTH_NETLIST := $(BUILD)/lat-synth/$(LAT_TOP).v
+LAT_ROUTED_NETLIST ?= $(BUILD)/lat-pnr/results/asap7/$(LAT_TOP)/base/6_final.v
+LAT_GATE_NETLIST := $(if $(filter command line environment%,$(origin GATE_NETLIST)),$(GATE_NETLIST),$(LAT_SYNTH_NETLIST))
+LAT_GATE_TESTS := dv/lat/gate/tests.txt
+
+lat-gatesim:
+	$(PYTHON) scripts/gatesim.py --tests $(LAT_GATE_TESTS) --netlist $(LAT_GATE_NETLIST) \
+	  --cells "$(CELL_MODELS)" --out $(BUILD)/lat-gatesim
+
+lat-equiv: lat-equiv-synth lat-equiv-routed
+
+lat-equiv-synth:
+	$(LAT_EQUIV_SYNTH)
+
+lat-equiv-routed:
+	$(LAT_EQUIV_ROUTED)
+
 versions:
 	@verilator --version
 	@slang --version
