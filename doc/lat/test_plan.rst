@@ -244,6 +244,10 @@ Tests
      - every completion slow, many duplicates and hung transactions of
        ``TIMEOUT`` 16, so that timeout records meet the three handshake
        records of their edge
+   * - ``top_cover_write_arm``
+     - a class word or class map word written in the transfer just before
+       each ARM, under traffic, so that the ARM loads a shadow value written
+       two edges earlier
 
 The throughput test keeps the table full with one final that retires a
 transaction each cycle, whose slot the request of the same edge takes. The
@@ -319,10 +323,9 @@ issue, on a test that wrote no data, and when a source changed during the
 run.
 
 The last ``make lat-coverage`` measured 99.3% of lines (1,219 of 1,227) and
-100% of branches (278 of 278). Every RTL cover point but the excluded one was
-hit, and so was each of the 55 test-plan points, over 106 Verilator runs.
-From an empty build folder the run took 306 s with ``JOBS=3`` on a shared
-machine.
+100% of branches (278 of 278). Every RTL cover point was hit, and so was
+each of the 55 test-plan points, over 107 Verilator runs. From an empty
+build folder the run took 302 s with ``JOBS=4`` on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -344,7 +347,7 @@ machine.
      - 100%
      -
 
-``dv/lat/coverage/exclusions.txt`` holds two points, each with its reason:
+``dv/lat/coverage/exclusions.txt`` holds one point, with its reason:
 
 .. list-table::
    :header-rows: 1
@@ -355,10 +358,6 @@ machine.
        decode
      - offsets 0x14 to 0x1C of a class block are unlisted, so the register
        file answers them with ``pslverr_o`` and never passes the write on
-   * - ``c_write_before_arm`` in ``gz_lat_regs_cfg.sv``
-     - a configuration write and an ARM are two APB transfers, whose access
-       phases are at least two cycles apart, so the sequence with ``##1``
-       cannot occur
 
 Counter saturation
 ~~~~~~~~~~~~~~~~~~

@@ -166,6 +166,6 @@ module gz_lat_regs_cfg
   `GZ_ASSERT_KNOWN_IF(a_cfg_known, cfg_o, 1'b1)
 
   `GZ_COVER(c_arm, arm_i)
-  `GZ_COVER(c_write_before_arm, write_i && (map_sel || cls_sel) ##1 arm_i)
+  `GZ_COVER(c_write_before_arm, write_i && (map_sel || cls_sel) ##2 arm_i)
 
 endmodule

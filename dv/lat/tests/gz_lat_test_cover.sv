@@ -8,6 +8,7 @@ class lat_test_cover extends lat_test;
     case (name)
       "top_cover_halt_disarm": halt_disarm();
       "top_cover_four_records": four_records();
+      "top_cover_write_arm": write_then_arm();
       default: error("unknown test");
     endcase
   endtask
@@ -89,4 +90,38 @@ class lat_test_cover extends lat_test;
       port.enable = 1'b1;
     end
   endtask
+  // CONFIGURATION WRITE BACK TO BACK WITH ARM
+  // The transfer before each ARM writes a class word or a class map word, so
+  // the ARM must load the shadow value written two edges before it. Armed
+  // handshakes have left the pipeline before the write.
+  task write_then_arm();
+    require = '{"arm", "disarm"};
+    random_cfg(1'b0);
+    configure();
+    port.enable = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      int unsigned c;
+      int unsigned k;
+      bit [31:0] word;
+      c = $urandom_range(Classes - 1);
+      k = $urandom_range(15);
+      if (round % 2) begin
+        cfg.slow[c] = 32'($urandom_range(60, 5));
+        write(class_cfg_addr(c, CfgSlow), cfg.slow[c]);
+      end else begin
+        word = '0;
+        for (int j = 0; j < 8; j++) begin
+          cfg.class_map[8*k+j] = 3'($urandom());
+          word[4*j+:3] = cfg.class_map[8*k+j];
+        end
+        write(RegClassMap0 + 12'(4 * k), word);
+      end
+      arm();
+      cycles($urandom_range(200, 50));
+      disarm();
+      cycles(20);
+    end
+    checkpoint();
+  endtask
+
 endclass
