@@ -1,0 +1,23 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -Irtl --top fv_table rtl/lat/gz_lat_pkg.sv rtl/common/gz_rf_1r1w.sv rtl/lat/gz_lat_untracked.sv rtl/lat/gz_lat_table.sv dv/lat/formal/fv_table.sv
+# k-induction over one step: the harness asserts the strengthening invariants
+# (hit vectors and untracked bits equal a lookup of the table as it is), so
+# the proof is unbounded. The payload RAMs feed only the response results,
+# which the harness leaves open, so they drop out of the proof with their
+# contents.
+prep -top fv_table
+
+[files]
+rtl/gz_assert.svh ../../../rtl/gz_assert.svh
+rtl/lat/gz_lat_pkg.sv ../../../rtl/lat/gz_lat_pkg.sv
+rtl/common/gz_rf_1r1w.sv ../../../rtl/common/gz_rf_1r1w.sv
+rtl/lat/gz_lat_untracked.sv ../../../rtl/lat/gz_lat_untracked.sv
+rtl/lat/gz_lat_table.sv ../../../rtl/lat/gz_lat_table.sv
+dv/lat/formal/fv_table.sv fv_table.sv
