@@ -1,0 +1,33 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -Irtl --top fv_scan_read rtl/lat/gz_lat_pkg.sv rtl/common/gz_delay.sv rtl/common/gz_rf_1r1w.sv rtl/lat/gz_lat_untracked.sv rtl/lat/gz_lat_table.sv rtl/lat/gz_lat_scan.sv dv/lat/formal/fv_scan_read.sv
+# The register file is listed below for the simulator run only: this front end
+# does not synthesize $onehot, which gz_lat_regs uses, so the proof starts at
+# the scanner's command port. The table drops out of the proof, because the
+# read's timing does not depend on it.
+# k-induction over one step: the harness bounds the wait at every step by the
+# distance from the scan index to the read's slot, so the proof is unbounded.
+prep -top fv_scan_read
+# The scanner's payload copy only fills the read's result fields, which the
+# properties leave open, so its read data are cut.
+cutpoint w:u_scan.u_pay.rdata_o
+opt_clean
+
+[files]
+rtl/gz_assert.svh ../../../rtl/gz_assert.svh
+rtl/lat/gz_lat_pkg.sv ../../../rtl/lat/gz_lat_pkg.sv
+rtl/common/gz_delay.sv ../../../rtl/common/gz_delay.sv
+rtl/common/gz_rf_1r1w.sv ../../../rtl/common/gz_rf_1r1w.sv
+rtl/lat/gz_lat_untracked.sv ../../../rtl/lat/gz_lat_untracked.sv
+rtl/lat/gz_lat_table.sv ../../../rtl/lat/gz_lat_table.sv
+rtl/lat/gz_lat_regs_cfg.sv ../../../rtl/lat/gz_lat_regs_cfg.sv
+rtl/lat/gz_lat_regs_stat.sv ../../../rtl/lat/gz_lat_regs_stat.sv
+rtl/lat/gz_lat_regs.sv ../../../rtl/lat/gz_lat_regs.sv
+rtl/lat/gz_lat_scan.sv ../../../rtl/lat/gz_lat_scan.sv
+dv/lat/formal/fv_scan_read.sv fv_scan_read.sv
