@@ -66,6 +66,8 @@ module fv_table
   end
 
 
+  lat_slot_evt_t [2:0] slot_evt;
+
   gz_lat_table #(
       .IdW  (IdW),
       .AddrW(AddrW),
@@ -77,7 +79,7 @@ module fv_table
       .rsp0_i      (rsp0),
       .rsp1_i      (rsp1),
       .count_upd_o (),
-      .slot_evt_o  (),
+      .slot_evt_o  (slot_evt),
       .pay_we_o    (),
       .pay_slot_o  (),
       .pay_o       (),
@@ -140,6 +142,17 @@ module fv_table
     return a != b && valid[a] && valid[b] && id[a] == id[b];
   endfunction
 
+  logic two_slots;
+
+  always_comb begin
+    two_slots = 1'b0;
+    for (int a = 0; a < Slots; a++) begin
+      for (int b = a + 1; b < Slots; b++) begin
+        two_slots |= same_owner(slot_t'(a), slot_t'(b));
+      end
+    end
+  end
+
   // ALLOCATIONS
   // Checked at the decide stage against the table as it stands, and after the
   // edge against what it holds then.
@@ -166,6 +179,45 @@ module fv_table
       alloc_id_q <= decide_id[2];
     end
   end
+
+  // SLOT EVENTS
+  // The scanner learns of allocations, takeovers and retirements only from
+  // slot_evt_o, a cycle after the edge that made them. Every slot changed at
+  // that edge is named and no other, a retirement names a slot that was
+  // valid, and the two retirements never name one slot. These are checked in
+  // the simulator only: their proof did not close.
+  vec_t event_q;
+  vec_t valid_prev_q;
+  vec_t named;
+  vec_t retired;
+  logic retire_twice;
+  logic out_of_range;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q      <= '0;
+      valid_prev_q <= '0;
+    end else begin
+      event_q      <= u_dut.event_slots;
+      valid_prev_q <= valid;
+    end
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_named
+    assign retired[s] = (slot_evt[0].valid && slot_evt[0].slot == SlotMaxW'(s))
+                      || (slot_evt[1].valid && slot_evt[1].slot == SlotMaxW'(s));
+    assign named[s] = retired[s] || (slot_evt[2].valid && slot_evt[2].slot == SlotMaxW'(s));
+  end
+
+  always_comb begin
+    out_of_range = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      out_of_range |= slot_evt[i].valid && 32'(slot_evt[i].slot) >= Slots;
+    end
+  end
+
+  assign retire_twice = slot_evt[0].valid && slot_evt[1].valid
+                      && slot_evt[0].slot == slot_evt[1].slot;
 
   // PROOF FORM
   // Two slots are picked freely and held, so a proof covers every pair of slots.
@@ -206,17 +258,6 @@ module fv_table
 `endif
 
   // SIMULATION FORM
-  logic two_slots;
-
-  always_comb begin
-    two_slots = 1'b0;
-    for (int a = 0; a < Slots; a++) begin
-      for (int b = a + 1; b < Slots; b++) begin
-        two_slots |= same_owner(slot_t'(a), slot_t'(b));
-      end
-    end
-  end
-
   `GZ_ASSERT(a_one_slot_per_id, !two_slots)
   `GZ_ASSERT(a_slot_or_untracked, slot_and_set == '0)
   `GZ_ASSERT(a_cam_current, cam_stale == '0)
@@ -225,6 +266,10 @@ module fv_table
   `GZ_ASSERT(a_alloc_free, u_dut.alloc_any && !u_dut.takeover |-> alloc_busy == '0)
   `GZ_ASSERT(a_takeover_own, u_dut.takeover |-> takeover_foreign == '0)
   `GZ_ASSERT(a_alloc_written, alloc_q != '0 |-> alloc_not_set == '0)
+  `GZ_ASSERT(a_event_named, event_q == named)
+  `GZ_ASSERT(a_retire_valid, (retired & ~valid_prev_q) == '0)
+  `GZ_ASSERT(a_retire_twice, !retire_twice)
+  `GZ_ASSERT(a_event_range, !out_of_range)
   `GZ_COVER(c_full, u_dut.full)
   `GZ_COVER(c_untracked_dup, u_dut.untracked_dup)
   `GZ_COVER(c_full_retire_alloc, u_dut.alloc_free && valid == '1)
