@@ -311,6 +311,18 @@ module fv_scan
       assume (!rst_ni);
     end
   end
+
+  // reach of the cover run
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      r_tmo : cover (tmo.valid);
+      r_tmo_cancelled : cover (u_scan.tmo_hit && u_scan.cmp_cancel);
+      r_set_withdrawn : cover (u_scan.mark_set_q && !u_scan.set_ok);
+      r_tmo_dropped : cover (u_scan.tmo_set_q && !u_scan.tmo_confirm.valid);
+      r_tmo_retired_after : cover (tmo.valid && out.moved);
+      r_old : cover (scan_set.valid && scan_set.old);
+    end
+  end
 `endif
 
   always_ff @(posedge clk_i) begin

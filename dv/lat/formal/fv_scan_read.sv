@@ -292,6 +292,15 @@ module fv_scan_read
       assume (!rst_ni);
     end
   end
+
+  // reach of the cover run: the longest wait is Slots + 2 cycles
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      r_done : cover (slot_rd_done);
+      r_done_changed : cover (slot_rd_done && u_scan.info_d.changed);
+      r_done_longest : cover (slot_rd_done && wait_q == WaitW'(Slots + 1));
+    end
+  end
 `endif
 
   always_ff @(posedge clk_i) begin

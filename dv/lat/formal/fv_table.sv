@@ -255,6 +255,17 @@ module fv_table
       p_alloc_written : assert (!alloc_not_set[pick_a]);
     end
   end
+
+  // reach of the cover run
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      r_takeover : cover (u_dut.takeover);
+      r_reuse : cover ((u_dut.alloc & u_dut.retire) != '0);
+      r_untracked_final : cover (u_dut.clear0 || u_dut.clear1);
+      r_full : cover (u_dut.full);
+      r_untracked_dup : cover (u_dut.untracked_dup);
+    end
+  end
 `endif
 
   // SIMULATION FORM

@@ -1,12 +1,21 @@
+[tasks]
+prove
+reach
+
 [options]
-mode prove
-depth 10
+prove: mode prove
+prove: depth 10
+reach: mode cover
+reach: depth 16
 
 [engines]
 smtbmc yices
 
 [script]
 read_slang -DFORMAL -Irtl --top fv_scan rtl/lat/gz_lat_pkg.sv rtl/common/gz_delay.sv rtl/common/gz_rf_1r1w.sv rtl/lat/gz_lat_scan.sv dv/lat/formal/fv_scan.sv
+# The cover run shows that timeouts, cancels, withdrawn marks and old marks
+# are reached within 16 steps of reset, so these cases lie inside what the
+# proof covers.
 # k-induction over ten steps, longer than a compare's way from its read to
 # tmo_o (eight edges), with the harness's scan order and reported-mark
 # invariants, so the proof is unbounded. The table is the harness's model of

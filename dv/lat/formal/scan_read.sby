@@ -1,6 +1,12 @@
+[tasks]
+prove
+reach
+
 [options]
-mode prove
-depth 2
+prove: mode prove
+prove: depth 2
+reach: mode cover
+reach: depth 72
 
 [engines]
 smtbmc yices
@@ -11,6 +17,8 @@ read_slang -DFORMAL -Irtl --top fv_scan_read rtl/lat/gz_lat_pkg.sv rtl/common/gz
 # does not synthesize $onehot, which gz_lat_regs uses, so the proof starts at
 # the scanner's command port. The table drops out of the proof, because the
 # read's timing does not depend on it.
+# The cover run reaches a done, a done with changed set, and a done after
+# the longest wait (Slots + 2 cycles, within the bound).
 # k-induction over one step: the harness bounds the wait at every step by the
 # distance from the scan index to the read's slot, so the proof is unbounded.
 prep -top fv_scan_read
