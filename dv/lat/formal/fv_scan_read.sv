@@ -129,7 +129,7 @@ module fv_scan_read
           2'd0: begin
             pwrite_q <= 1'b1;
             paddr_q  <= RegCmd;
-            pwdata_q <= 32'(1) << CmdSlotRead;
+            pwdata_q <= 32'd1 << CmdSlotRead;
             pstrb_q  <= 4'hF;
           end
           2'd1: begin

@@ -180,12 +180,23 @@ module fv_table
     end
   end
 
+  // One slot per handshake: the hit vectors and the allocation hold at most
+  // one slot each.
+  function automatic logic multi(vec_t v);
+    return (v & (v - vec_t'(1))) != '0;
+  endfunction
+
+  vec_t [Chans-1:0] cam;
+  vec_t             alloc;
+
+  assign cam   = u_dut.cam_hit;
+  assign alloc = u_dut.alloc;
+
   // SLOT EVENTS
   // The scanner learns of allocations, takeovers and retirements only from
   // slot_evt_o, a cycle after the edge that made them. Every slot changed at
   // that edge is named and no other, a retirement names a slot that was
-  // valid, and the two retirements never name one slot. These are checked in
-  // the simulator only: their proof did not close.
+  // valid, and the two retirements never name one slot.
   vec_t event_q;
   vec_t valid_prev_q;
   vec_t named;
@@ -223,10 +234,14 @@ module fv_table
   // Two slots are picked freely and held, so a proof covers every pair of slots.
 `ifdef FORMAL
   logic  init_q = 1'b1;
-  slot_t pick_a;  // left undriven, so free at every step
+  slot_t pick_a;
   slot_t pick_b;
   slot_t pick_a_q;
   slot_t pick_b_q;
+
+  // These input bits feed only the timestamps, which no property reads.
+  assign pick_a = free_i[56:51];
+  assign pick_b = free_i[62:57];
 
   always_ff @(posedge clk_i) begin
     init_q   <= 1'b0;
@@ -243,6 +258,7 @@ module fv_table
     end
   end
 
+`ifndef FV_EVENTS
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       p_one_slot_per_id : assert (!same_owner(pick_a, pick_b));
@@ -253,8 +269,32 @@ module fv_table
       p_alloc_free : assert (!alloc_busy[pick_a]);
       p_takeover_own : assert (!takeover_foreign[pick_a]);
       p_alloc_written : assert (!alloc_not_set[pick_a]);
+      p_hit_single :
+      assert (pick_a == pick_b || !(cam[0][pick_a] && cam[0][pick_b]
+                                                   || cam[1][pick_a] && cam[1][pick_b]
+                                                   || cam[2][pick_a] && cam[2][pick_b]));
+      p_alloc_single : assert (pick_a == pick_b || !(alloc[pick_a] && alloc[pick_b]));
     end
   end
+`else
+  // The events task takes what the other task proves for every slot and
+  // pair of slots as given: the hit vectors are current and hold at most one
+  // slot, and so does the allocation.
+  always_comb begin
+    assume (cam_stale == '0);
+    assume (!multi(cam[0]) && !multi(cam[1]) && !multi(cam[2]));
+    assume (!multi(alloc));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      p_event_named : assert (event_q[pick_a] == named[pick_a]);
+      p_retire_valid : assert (!retired[pick_a] || valid_prev_q[pick_a]);
+      p_retire_twice : assert (!retire_twice);
+      p_event_range : assert (!out_of_range);
+    end
+  end
+`endif
 
   // reach of the cover run
   always_ff @(posedge clk_i) begin
@@ -277,6 +317,8 @@ module fv_table
   `GZ_ASSERT(a_alloc_free, u_dut.alloc_any && !u_dut.takeover |-> alloc_busy == '0)
   `GZ_ASSERT(a_takeover_own, u_dut.takeover |-> takeover_foreign == '0)
   `GZ_ASSERT(a_alloc_written, alloc_q != '0 |-> alloc_not_set == '0)
+  `GZ_ASSERT(a_hit_single, !multi(cam[0]) && !multi(cam[1]) && !multi(cam[2]))
+  `GZ_ASSERT(a_alloc_single, !multi(alloc))
   `GZ_ASSERT(a_event_named, event_q == named)
   `GZ_ASSERT(a_retire_valid, (retired & ~valid_prev_q) == '0)
   `GZ_ASSERT(a_retire_twice, !retire_twice)
