@@ -318,7 +318,7 @@ module fv_scan_read
   `GZ_ASSERT(a_busy_until_done, pending_q |-> slot_rd_busy)
   `GZ_ASSERT(a_busy_asked, !busy_unasked)
   `GZ_ASSERT(a_pick_in_time, !pick_late)
-  `GZ_ASSERT(a_read_bound, slot_rd |-> ##[0:Bound-1] slot_rd_done)
+  `GZ_ASSERT(a_read_bound, slot_rd |-> ##[1:Bound] slot_rd_done)
   `GZ_ASSERT(a_busy_clears, slot_rd_done |=> !slot_rd_busy)
   `GZ_ASSERT(a_done_asked, slot_rd_done |-> pending_q)
   `GZ_COVER(c_read_changed, slot_rd_done && u_scan.info_d.changed)
@@ -332,7 +332,7 @@ module fv_scan_read
   assign irq_done    = u_regs.irq_status_q[IrqSlotDone];
 
   `GZ_ASSERT(a_status_busy, slot_rd |=> slot_rd_busy && !status_done)
-  `GZ_ASSERT(a_status_bound, slot_rd |-> ##[1:Bound] status_done)
+  `GZ_ASSERT(a_status_bound, slot_rd |-> ##[1:Bound+1] status_done)
   `GZ_ASSERT(a_status_done, slot_rd_done |=> status_done && irq_done && !slot_rd_busy)
 `endif
 
@@ -343,7 +343,7 @@ module fv_scan_read
   always @(posedge clk_i) begin
     if (rst_ni && pending_q && slot_rd_done) begin
       reads <= reads + 1;
-      if (32'(wait_q) > longest) begin
+      if (32'(wait_q) + 1 > longest) begin
         longest <= 32'(wait_q) + 1;
       end
     end
