@@ -239,7 +239,8 @@ module fv_table
   slot_t pick_a_q;
   slot_t pick_b_q;
 
-  // These input bits feed only the timestamps, which no property reads.
+  // An undriven wire is a constant to the proof front end, so the picks are
+  // taken from input bits that feed only the timestamps, which no property reads.
   assign pick_a = free_i[56:51];
   assign pick_b = free_i[62:57];
 
