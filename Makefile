@@ -52,7 +52,7 @@ include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 .PHONY: gatesim equiv equiv-synth equiv-routed
-.PHONY: lat-lint lat-test lat-elab lat-synth lat-mutants lat-model
+.PHONY: lat-lint lat-test lat-elab lat-synth lat-pnr lat-mutants lat-model
 
 ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-mutants
 
@@ -154,6 +154,13 @@ lat-elab:
 
 lat-synth:
 	$(LAT_SYNTH)
+
+# As make pnr, from gz_lat's own config.mk and constraints in syn/lat/.
+lat-pnr: lat-synth
+	rm -rf $(LAT_PNR_RESULTS) $(LAT_PNR_REPORTS) $(LAT_PNR_LOGS) $(LAT_PNR_OBJECTS)
+	$(LAT_PNR_FLOW)
+	$(PYTHON) scripts/check_pnr.py --results $(LAT_PNR_RESULTS) --reports $(LAT_PNR_REPORTS) \
+	  --logs $(LAT_PNR_LOGS) --top $(LAT_TOP)
 
 # Units whose own tests pass; only their rows of gz_lat's mutant table run.
 LAT_MUTANT_UNITS ?= port table scan stats trig regs
