@@ -90,14 +90,16 @@ def count_drc(path):
 
 
 # PORTS AND PORT DELAYS
-def read_ports(path):
+def read_ports(path, top):
+    # The netlist can hold more modules than the top, so the top is found by name.
     text = read_text(path)
-    module = re.search(r"^module\s+(\S+)\s*\((.*?)\);(.*?)^endmodule", text, re.S | re.M)
+    module = re.search(r"^module\s+" + re.escape(top) + r"\s*\((.*?)\);(.*?)^endmodule",
+                       text, re.S | re.M)
     if not module:
-        raise CheckError(f"{path}: no module found")
+        raise CheckError(f"{path}: no module {top} found")
     ports = {}
     for match in re.finditer(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(.+?);",
-                             module.group(3), re.M):
+                             module.group(2), re.M):
         direction, high, low, names = match.groups()
         for name in names.split(","):
             name = name.strip()
@@ -224,7 +226,7 @@ def main():
     try:
         signoff = read_signoff(args.reports / "6_signoff.rpt")
         drc = count_drc(args.reports / "5_route_drc.rpt")
-        ports = read_ports(args.results / "6_final.v")
+        ports = read_ports(args.results / "6_final.v", args.top)
         clocks, missing_delays = read_port_delays(args.results / "6_final.sdc", ports)
         seconds = run_time(args.logs)
     except CheckError as error:
