@@ -5,6 +5,17 @@ current_design gz_lat
 set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
+# CHIP CLOCK
+# The ports are timed against a virtual clock of the same period whose source
+# latency is the insertion delay of the block's own tree at the slow corner,
+# as for a block in a balanced chip clock tree. The latency is given as source
+# latency because a virtual clock has no network of its own, and until the
+# tree is built the same figure stands in as the ideal latency of clk.
+set insertion_delay 500
+create_clock -name clk_virtual -period $clk_period
+set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
+set_clock_latency $insertion_delay [get_clocks clk]
+
 # PORT BUDGETS
 # The logic outside the block takes a fifth of the period on each side.
 # The minimum input delay stands for the clock-to-output time of the sending
@@ -15,10 +26,10 @@ set in_min 50
 set out_max [expr {0.2 * $clk_period}]
 set out_min 0
 
-set_input_delay -max $in_max -clock clk [all_inputs -no_clocks]
-set_input_delay -min $in_min -clock clk [all_inputs -no_clocks]
-set_output_delay -max $out_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+set_input_delay -max $in_max -clock clk_virtual [all_inputs -no_clocks]
+set_input_delay -min $in_min -clock clk_virtual [all_inputs -no_clocks]
+set_output_delay -max $out_max -clock clk_virtual [all_outputs]
+set_output_delay -min $out_min -clock clk_virtual [all_outputs]
 
 # RESET
 # rst_ni reaches only the asynchronous clears of the two-flop reset
