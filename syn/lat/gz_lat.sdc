@@ -6,12 +6,15 @@ set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # CHIP CLOCK
-# The ports are timed against a virtual clock of the same period whose source
-# latency is the insertion delay of the block's own tree at the slow corner,
-# as for a block in a balanced chip clock tree. The latency is given as source
-# latency because a virtual clock has no network of its own, and until the
-# tree is built the same figure stands in as the ideal latency of clk.
-set insertion_delay 500
+# The block sits in a balanced chip clock tree, so the registers that send to
+# its inputs and take its outputs are clocked as late as its own registers.
+# The ports are therefore timed against a virtual clock of the same period
+# whose source latency is the insertion delay of the block's own tree, 460 ps
+# at the slow corner (448 to 468 ps by the clock tree report). The latency is
+# given as source latency because a virtual clock has no network of its own.
+# Until the tree is built the same figure stands in as the ideal latency of
+# clk.
+set insertion_delay 460
 create_clock -name clk_virtual -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
 set_clock_latency $insertion_delay [get_clocks clk]
