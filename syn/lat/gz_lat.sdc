@@ -10,10 +10,11 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # its inputs and take its outputs are clocked as late as its own registers.
 # The ports are therefore timed against a virtual clock of the same period
 # whose source latency is the insertion delay of the block's own tree, 460 ps
-# at the slow corner (448 to 468 ps by the clock tree report). The latency is
-# given as source latency because a virtual clock has no network of its own.
-# Until the tree is built the same figure stands in as the ideal latency of
-# clk.
+# at the slow corner (448 to 468 ps by the clock tree report of the first
+# layout). The tree moves with the macro placement, and later layouts built it
+# at 395 to 466 ps. The latency is given as source latency because a virtual
+# clock has no network of its own. Until the tree is built the same figure
+# stands in as the ideal latency of clk.
 set insertion_delay 460
 create_clock -name clk_virtual -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
