@@ -32,5 +32,3 @@ LAT_PNR_REPORTS = $(call pnr_dir,$(LAT_PNR_WORK),reports,$(LAT_TOP))
 LAT_PNR_LOGS = $(call pnr_dir,$(LAT_PNR_WORK),logs,$(LAT_TOP))
 LAT_PNR_OBJECTS = $(call pnr_dir,$(LAT_PNR_WORK),objects,$(LAT_TOP))
 
-SYNTH_VERSION = gatesyn --version
-SIM_VERSION = poppy --version
