@@ -52,9 +52,9 @@ include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 .PHONY: gatesim equiv equiv-synth equiv-routed
-.PHONY: lat-lint lat-test lat-elab lat-synth lat-mutants lat-model lat-formal
+.PHONY: lat-lint lat-test lat-elab lat-synth lat-pnr lat-mutants lat-model lat-coverage lat-formal
 
-ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-mutants lat-formal
+ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-coverage lat-mutants lat-formal
 
 # LINT
 lint: lint-verilator lint-slang
@@ -161,6 +161,16 @@ lat-formal:
 	$(PYTHON) dv/formal/run_formal.py --dir dv/lat/formal --build $(BUILD)/lat-formal \
 	  --sby-timeout 600 -j $(JOBS)
 
+lat-coverage:
+	$(PYTHON) scripts/coverage.py --block lat --build $(BUILD)/lat-coverage -j $(JOBS)
+
+# As make pnr, from gz_lat's own config.mk and constraints in syn/lat/.
+lat-pnr: lat-synth
+	rm -rf $(LAT_PNR_RESULTS) $(LAT_PNR_REPORTS) $(LAT_PNR_LOGS) $(LAT_PNR_OBJECTS)
+	$(LAT_PNR_FLOW)
+	$(PYTHON) scripts/check_pnr.py --results $(LAT_PNR_RESULTS) --reports $(LAT_PNR_REPORTS) \
+	  --logs $(LAT_PNR_LOGS) --top $(LAT_TOP)
+
 # Units whose own tests pass; only their rows of gz_lat's mutant table run.
 LAT_MUTANT_UNITS ?= port table scan stats trig regs
 
@@ -172,6 +182,28 @@ lat-mutants:
 lat-model:
 	@command -v rumur > /dev/null || { echo "lat-model: rumur not found (apt package rumur)" >&2; exit 1; }
 	$(PYTHON) dv/lat/murphi/run_models.py --build $(BUILD)/model --limit 300
+
+.PHONY: lat-gatesim lat-equiv lat-equiv-synth lat-equiv-routed
+
+# Release checks of gz_lat's netlists, as for gz_ela and outside make ci.
+# LAT_ROUTED_NETLIST names the router's final netlist. GATE_NETLIST, given on
+# the command line, selects the netlist of lat-gatesim as it does for gatesim.
+LAT_SYNTH_NETLIST := $(BUILD)/lat-synth/$(LAT_TOP).v
+LAT_ROUTED_NETLIST ?= $(BUILD)/lat-pnr/results/asap7/$(LAT_TOP)/base/6_final.v
+LAT_GATE_NETLIST := $(if $(filter command line environment%,$(origin GATE_NETLIST)),$(GATE_NETLIST),$(LAT_SYNTH_NETLIST))
+LAT_GATE_TESTS := dv/lat/gate/tests.txt
+
+lat-gatesim:
+	$(PYTHON) scripts/gatesim.py --tests $(LAT_GATE_TESTS) --netlist $(LAT_GATE_NETLIST) \
+	  --cells "$(CELL_MODELS)" --out $(BUILD)/lat-gatesim
+
+lat-equiv: lat-equiv-synth lat-equiv-routed
+
+lat-equiv-synth:
+	$(LAT_EQUIV_SYNTH)
+
+lat-equiv-routed:
+	$(LAT_EQUIV_ROUTED)
 
 versions:
 	@verilator --version
