@@ -52,9 +52,9 @@ include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 .PHONY: gatesim equiv equiv-synth equiv-routed
-.PHONY: lat-lint lat-test lat-elab lat-synth lat-pnr lat-mutants lat-model lat-coverage
+.PHONY: lat-lint lat-test lat-elab lat-synth lat-pnr lat-mutants lat-model lat-coverage lat-formal
 
-ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-coverage lat-mutants
+ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-coverage lat-mutants lat-formal
 
 # LINT
 lint: lint-verilator lint-slang
@@ -154,6 +154,12 @@ lat-elab:
 
 lat-synth:
 	$(LAT_SYNTH)
+
+# Each proof is sized for five minutes on one core and stopped after ten,
+# which leaves room for a loaded machine.
+lat-formal:
+	$(PYTHON) dv/formal/run_formal.py --dir dv/lat/formal --build $(BUILD)/lat-formal \
+	  --sby-timeout 600 -j $(JOBS)
 
 lat-coverage:
 	$(PYTHON) scripts/coverage.py --block lat --build $(BUILD)/lat-coverage -j $(JOBS)
