@@ -510,7 +510,8 @@ The shadow registers are ``TRIG_ENABLE``, ``EVT_ENABLE``, ``CLASS_MAP0`` to
 once. An APB write to a shadow register is accepted in any state and takes
 effect at the next ARM. The active configuration holds the reset values
 until the first ARM. A handshake less than 8 cycles before an ARM may be
-judged slow, binned and compared with its limit under either configuration.
+judged slow, binned and compared with its limit, and its sources enabled
+for the trigger and for records, under either configuration.
 
 ``halt_i`` is sampled on every edge. When it is high at an edge while the
 state is ARMED, the state becomes HALTED at that edge and
