@@ -379,6 +379,290 @@ The preset is a hierarchical assignment to the unit's registers, which the
 simulator reports as a second writer of those registers. The top level never
 reaches a saturated counter.
 
+Formal proofs
+-------------
+
+``make lat-formal`` runs every SymbiYosys file of ``dv/lat/formal`` and then
+every harness in the simulator. It is part of ``make ci``.
+
+Table and scanner
+~~~~~~~~~~~~~~~~~
+
+We prove four properties of the outstanding table and the age scanner with
+SymbiYosys. Each proof has a harness in ``dv/lat/formal`` that drives the
+units from the free inputs ``free_i`` and keeps the shadow state the
+properties need. The harness states every property twice: as an immediate
+assertion for the prover and as a concurrent assertion that the simulator
+runs from random stimulus under ``tb_formal`` (two seeds of 20,000 cycles,
+with resets in mid-traffic). Beside each proof a cover run from reset shows
+that the cases the properties are about are reached.
+
+All proofs run at ``Slots`` 64, the smallest size the RTL accepts (every unit
+refuses fewer than 64 slots at elaboration). ``AddrW`` is 1, because no
+property reads an address. Every proof is k-induction and unbounded; the
+table proofs use Bitwuzla and the others Yices.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Units and size
+     - Induction length
+     - Properties
+   * - ``table:prove``
+     - ``gz_lat_table`` with its untracked set, ``IdW`` 7, payload RAMs
+       left out (they feed only the results)
+     - 2
+     - an ID is in at most one valid slot and never in a slot and the
+       untracked set at once; a slot is allocated only when it is invalid or
+       retired at the same edge; a takeover goes only to the slot of the
+       request's own ID; an allocated slot holds the request's ID after the
+       edge; each hit vector and the allocation hold at most one slot
+   * - ``table:events``
+     - as ``table:prove``
+     - 2
+     - the slot events name exactly the slots allocated, taken over or
+       retired at the edge before, a retirement names a valid slot, and the
+       two retirements of an edge never name one slot
+   * - ``scan``
+     - ``gz_lat_scan`` with a model of the table, payload copy cut (every
+       age is possible)
+     - 10
+     - a timeout goes only to the owner its compare read, valid and not
+       reported, and never when the slot was allocated, taken over or retired
+       from the edge before the compare's read up to the edge that lands its
+       marks; a reported or old mark lands only from such a compare; an
+       owner times out at most once
+   * - ``scan_read``
+     - ``gz_lat_scan``, payload copy cut
+     - 2
+     - the scanner's done strobe of a SLOT_READ, which sets
+       ``SLOT_STATUS.done``, ends at most ``Slots`` + 8 cycles after the
+       command edge; busy holds until then and clears after it, and no done
+       comes without a read
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Time
+     - Reached (cover run)
+     - Simulator run, seed 1
+   * - ``table:prove``, ``table:events``, ``table:reach``
+     - 31 s, 8 s, 55 s
+     - takeover and slot reuse at step 4, full table at 67, untracked
+       duplicate and untracked final response at 68 (depth 70)
+     - 1,333 full requests, 689 untracked duplicates, 4,704 takeovers
+   * - ``scan:prove``, ``scan:reach``
+     - 6 s, 5 s
+     - cancelled timeout at step 4, withdrawn mark and old mark at 7,
+       dropped confirm at 8, timeout and timeout of a slot retired after its
+       marks at 12 (depth 16)
+     - 2,931 timeouts, 114 cancelled, 18 old marks
+   * - ``scan_read:prove``, ``scan_read:reach``
+     - 2 s, 12 s
+     - done with changed set, and done after the longest wait of ``Slots`` +
+       2 cycles at step 68 (depth 72)
+     - 349 slot reads, the slowest 66 cycles to done
+
+The times were measured with the formal runner of ``make lat-formal``
+(three jobs on a shared machine) and vary with its load.
+
+Table
+^^^^^
+
+``IdW`` 7 gives twice as many IDs as slots, so the table can fill and the
+untracked set is live. With 64 or fewer IDs a request always finds its own
+slot or a free one, and the untracked half of the property would be empty.
+
+The proof picks two slots from input bits that are held after the first
+step, and checks the properties on that pair, which covers every pair. The
+induction needs three helper invariants, proved with the properties: the
+corrected hit vectors of the decide stage equal a lookup of the table as it
+stands, the corrected untracked bits equal the set, and the ID matches within
+a group are current between valid handshakes. With Yices the induction did
+not finish in 15 minutes, and a PDR run and a k-induction run over all pairs
+at once were stopped unfinished after 15 and 12 minutes.
+
+Note that an undriven harness signal is a constant to the proof front end,
+not a free input. A first version left the picked slots undriven, and its
+proof covered slot 0 only.
+
+The ``table:events`` task states the contract the scanner proof relies on. It
+takes the results of ``table:prove`` as assumptions: the hit vectors are
+current and hold at most one slot, and so does the allocation.
+
+Scanner
+^^^^^^^
+
+The scanner proof replaces the table by its contract: at each edge up to two
+retirements of valid slots and one allocation or takeover of any slot,
+announced on the slot events a cycle later with the new payload, and the
+scanner's marks dropped on a slot with an event at their edge. Slot choice
+and ID matching are left to the table proof, so the model allows more
+orders than the table can produce. ``table:events`` proves the slot events
+of the contract. That the table drops the scanner's marks on a slot with an
+event at the same edge, and writes the payload with the allocation, was read
+in the RTL and is not proved. The shadow follows each compare from its
+payload read to ``tmo_o`` (eight edges) and records every event on its slot.
+The helper invariants are the scan order of every shadow stage and that an
+owner told of a timeout keeps its reported mark. An earlier PDR run with the
+real table in place of the model was stopped unfinished after 15 minutes.
+
+Slot read
+^^^^^^^^^
+
+The proof drives the scanner's command port. The register file is not in the
+proof, because the proof front end does not synthesize the ``$onehot`` used
+in ``gz_lat_regs``. The simulator run issues the commands over APB through
+``gz_lat_regs`` and also checks ``SLOT_STATUS`` and ``IRQ_STATUS.slot_done``
+there, so the register part of the bound is covered by simulation only. The
+induction holds the wait below the distance from the scan index to the read's
+slot, plus the two edges from the pick to done.
+
+Event FIFO, trigger and HIST reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each proof is a SymbiYosys file in ``dv/lat/formal`` with a harness
+``fv_<name>.sv``. The harness drives the unit from the free input ``free_i``
+and states its properties twice: as immediate assertions under ``FORMAL`` for
+the prover, and as concurrent assertions that the simulator checks under the
+random-input testbench ``tb_formal.sv`` (20,000 cycles, two seeds, a reset
+pulse about every 4,096 cycles). ``make lat-formal`` runs every proof and then
+every harness in the simulator. A failed proof fails the target unless it is
+listed in ``known_issues.txt``, and one that errs, stays undecided or runs
+past ten minutes always fails it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Engine
+     - Depth
+     - Time
+     - Simulator twin
+   * - ``trig``
+     - ``gz_lat_trig`` with its event FIFO, package sizes
+     - ``abc pdr``
+     - unbounded
+     - 13 to 50 s
+     - ``fv_trig`` under ``tb_formal``
+   * - ``hist``
+     - ``gz_lat_regs`` (``IdW`` 1, ``AddrW`` 1, ``Slots`` 64) and
+       ``gz_lat_stats`` (``Slots`` 64), RAM macros cut
+     - ``abc pdr``
+     - unbounded
+     - 14 to 42 s
+     - ``fv_hist`` under ``tb_formal``
+   * - ``evfifo:control``
+     - ``gz_lat_evfifo``, 256 records in four banks of 64 by 128 bits
+     - ``smtbmc yices``, k-induction of depth 2
+     - unbounded
+     - 5 to 14 s
+     - ``fv_evfifo`` under ``tb_formal``
+   * - ``evfifo:stored0`` to ``stored31``
+     - as ``evfifo:control``, eight bank positions each
+     - ``smtbmc yices``, k-induction of depth 2
+     - unbounded
+     - 20 to 40 s each
+     - ``fv_evfifo`` under ``tb_formal``
+   * - ``evfifo:marks``
+     - as ``evfifo:control``
+     - ``smtbmc yices``, k-induction of depth 2
+     - unbounded
+     - 193 to 293 s
+     - ``fv_evfifo`` under ``tb_formal``
+
+The times were measured by ``make lat-formal`` (with ``JOBS`` 2 and 3) and by
+single runs of the same files on a shared machine, so they vary with its
+load. With ``JOBS`` 2 the whole target took about 11 minutes, and with
+``JOBS`` 3, together with the table and scanner proofs, about 10 minutes,
+most of it in the event FIFO tasks.
+
+Trigger
+^^^^^^^
+
+The harness gives the unit table results, slow, limit and timeout flags at
+their own stages and keeps its own model of the sources and the fire. The
+proof shows:
+
+- ``trig_o`` rises exactly when a fire meets a free channel, stays high until
+  an edge with ``trig_ack_i`` high and falls at that edge, and never rises
+  while ``trig_ack_i`` is high;
+- a fire on a busy channel is a merge, and only then;
+- ``IRQ_STATUS`` source bits are the sources raised at that edge;
+- ``TRIG_MERGED`` counts one per merge and ``EVT_DROPS`` counts every dropped
+  record, both saturating, and a CLEAR at any edge from the handshake edge to
+  the counting edge keeps the count out.
+
+At the unit level the fire timing is relative to the table result: a result
+that arrives at stage 4 (``StgResult``) fires at the edge that loads stage 8
+(``StgTrig``), and slow, limit and timeout join it at stage 6 (``StgSrc``).
+The four edges before the result belong to the port and the table and are not
+part of this proof.
+
+HIST reads
+^^^^^^^^^^
+
+The harness is an APB manager that reads and writes any address, three in
+four of them in HIST, with transfers back to back, while completions on both
+channels keep the histograms counting. The proof shows that a HIST read has
+exactly one wait state, every other transfer has none, the bin read goes to
+the histograms in the setup cycle with the transfer's own index, and the read
+returns the saturated sum of the two channels' words for that read without
+``pslverr_o``.
+
+The properties compare the returned word with the histogram units' own read
+outputs, so the count RAMs are cut out of the proof and their read data are
+free. The proof front end does not accept ``$onehot``, so the proof reads a
+copy of ``gz_lat_regs.sv`` made by its script, in which the one call is
+written out as the same expression; the simulator runs the file itself.
+
+Not covered: transfers whose setup cycle falls in reset (the manager is reset
+with the block), and the rule that a read includes every completion at least
+16 cycles before its setup phase, which needs a model of the bin counts.
+
+Event FIFO
+^^^^^^^^^^
+
+The harness writes up to four records at every edge and drains the FIFO by the
+stream and by EVT_POP, with the register file's rules for EVT_POP (stream
+off, no record presented, not empty, and at most one pop in two cycles). Two
+records are marked by free inputs when they are written, and a reference model
+of positions follows them. Loss, duplication and reorder each put a wrong mark
+on a record that leaves, and a drop outside the rule breaks the level or the
+drop count. The checks are:
+
+- ``evt_level_o`` equals the model's level, which takes the first
+  256 - ``L`` records of an edge and drops the rest, whatever the pops and
+  stream beats at that edge;
+- ``wr_drops_o`` counts the dropped records of the edge;
+- a record presented on the stream is the oldest and carries the marks of
+  that position, and it holds until taken;
+- an EVT_POP clears ``evt_valid_o``, and the record reaches ``evt_data_o``
+  with the oldest position's marks one cycle later.
+
+The ``control`` task proves the level, the drop count, the stream hold and the
+EVT_POP clear, together with invariants that tie the unit's pointers and
+stream registers to the model. The marks need invariants on the bank contents:
+every held position of the bank RAMs, the stream registers and the read port
+carries the marks of its position. As one claim this did not close:
+k-induction with yices was stopped after 13 minutes, with boolector after 9,
+and PDR after 15, all without an answer. So it is split. Each ``stored`` task
+proves the claim for eight bank positions, which is inductive on its own with
+the control invariants and the marked positions. The ``marks`` task assumes it
+for every position and proves the properties and the invariants of the stream
+registers and the read port. The 34 tasks take about 19 minutes of processor
+time.
+
+In the simulator twin the FIFO is full in about 3,600 of 20,000 cycles, wraps
+27 times, and drops, pops and streams marked records. We counted these once,
+for seed 1, with counters added to a copy of the harness.
+
+The bank RAMs are modelled in full through the macro models in every task.
+The script maps them to flops, so that the harness can read single words.
+
 Readings of the specification
 -----------------------------
 
