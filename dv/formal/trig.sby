@@ -5,9 +5,9 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL -Irtl --top fv_trig rtl/gz_pkg.sv rtl/common/gz_delay.sv rtl/common/gz_rf_1r1w.sv rtl/macros/fakeregfile_64x64.sv rtl/gz_trig.sv dv/formal/fv_trig.sv
+read_slang -DFORMAL -Irtl --top fv_trig --blackboxed-module fakeregfile_64x64 rtl/gz_pkg.sv rtl/common/gz_delay.sv rtl/common/gz_rf_1r1w.sv rtl/macros/fakeregfile_64x64.sv rtl/gz_trig.sv dv/formal/fv_trig.sv
 # The event RAM holds only data, so its macro is cut out and its read data are free.
-blackbox fakeregfile_64x64
+cutpoint -blackbox
 prep -top fv_trig
 
 [files]
