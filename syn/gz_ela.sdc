@@ -26,8 +26,8 @@ set_clock_latency $insertion_delay [get_clocks clk]
 # hold is repaired before detailed routing, and in four layouts the worst
 # output then lost 32 to 82 ps of hold slack at the fast corner once routed,
 # partly because the routed tree is faster than its estimate. The outputs
-# therefore carry a hold margin of 120 ps, the margin of the last layout that
-# completed.
+# therefore carry a hold margin of 120 ps for hold repair. The layout drops it
+# after global routing, so that sign-off times the routed outputs without it.
 set_clock_uncertainty -hold 120 -from [get_clocks clk] -to [get_clocks clk_virtual]
 
 # PORT BUDGETS
