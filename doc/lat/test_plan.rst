@@ -512,9 +512,8 @@ real table in place of the model was stopped unfinished after 15 minutes.
 Slot read
 ^^^^^^^^^
 
-The proof drives the scanner's command port. The register file is not in the
-proof, because the proof front end does not synthesize the ``$onehot`` used
-in ``gz_lat_regs``. The simulator run issues the commands over APB through
+The proof drives the scanner's command port, and the register file is not in
+the proof. The simulator run issues the commands over APB through
 ``gz_lat_regs`` and also checks ``SLOT_STATUS`` and ``IRQ_STATUS.slot_done``
 there, so the register part of the bound is covered by simulation only. The
 induction holds the wait below the distance from the scan index to the read's
@@ -615,9 +614,7 @@ returns the saturated sum of the two channels' words for that read without
 
 The properties compare the returned word with the histogram units' own read
 outputs, so the count RAMs are cut out of the proof and their read data are
-free. The proof front end does not accept ``$onehot``, so the proof reads a
-copy of ``gz_lat_regs.sv`` made by its script, in which the one call is
-written out as the same expression; the simulator runs the file itself.
+free.
 
 Not covered: transfers whose setup cycle falls in reset (the manager is reset
 with the block), and the rule that a read includes every completion at least

@@ -105,7 +105,8 @@ module gz_lat_regs
   end
 
   assign setup_data = pwdata_i & setup_mask;
-  assign setup_single = $onehot(setup_data) && setup_data[WordW-1:NumCmd] == '0;
+  assign setup_single = setup_data != '0 && (setup_data & (setup_data - 1'b1)) == '0
+      && setup_data[WordW-1:NumCmd] == '0;
   assign setup_cmd = setup_single ? setup_data[NumCmd-1:0] : '0;
   assign setup_hist = setup_addr[11:10] == 2'b10;
 

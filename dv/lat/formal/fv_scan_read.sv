@@ -88,9 +88,8 @@ module fv_scan_read
   );
 
   // COMMANDS
-  // The proof front end does not take the register file (it has no $onehot),
-  // so the proof drives the scanner's command port directly and the
-  // simulation goes through APB and the register file.
+  // The proof drives the scanner's command port directly, and the simulation
+  // goes through APB and the register file.
 `ifdef FORMAL
   assign slot_rd = free_i[0] && !slot_rd_busy;
   assign slot_rd_index = SlotMaxW'(free_i[6:1]);

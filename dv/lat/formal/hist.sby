@@ -8,10 +8,7 @@ abc pdr
 # The properties compare the read data with the histogram units' own outputs
 # in the cycle after the read, so they do not depend on the contents of the
 # count RAMs: the register file macros are black boxes with free read data.
-# The proof front end has no $onehot, so the register file is read from a
-# copy in which its one call is written out as the same expression.
-!sed -e 's/\$onehot(setup_data)/(setup_data != 0 \&\& (setup_data \& (setup_data - 1)) == 0)/' rtl/lat/gz_lat_regs.sv > gz_lat_regs_proof.sv
-read_slang -DFORMAL -Irtl --top fv_hist --blackboxed-module fakeregfile_128x64 rtl/lat/gz_lat_pkg.sv rtl/common/gz_delay.sv rtl/common/gz_rf_1r1w.sv rtl/macros/fakeregfile_128x64.sv rtl/lat/gz_lat_hist.sv rtl/lat/gz_lat_stats.sv rtl/lat/gz_lat_regs_cfg.sv rtl/lat/gz_lat_regs_stat.sv gz_lat_regs_proof.sv dv/lat/formal/fv_hist.sv
+read_slang -DFORMAL -Irtl --top fv_hist --blackboxed-module fakeregfile_128x64 rtl/lat/gz_lat_pkg.sv rtl/common/gz_delay.sv rtl/common/gz_rf_1r1w.sv rtl/macros/fakeregfile_128x64.sv rtl/lat/gz_lat_hist.sv rtl/lat/gz_lat_stats.sv rtl/lat/gz_lat_regs_cfg.sv rtl/lat/gz_lat_regs_stat.sv rtl/lat/gz_lat_regs.sv dv/lat/formal/fv_hist.sv
 cutpoint -blackbox
 prep -top fv_hist
 

@@ -13,9 +13,8 @@ smtbmc yices
 
 [script]
 read_slang -DFORMAL -Irtl --top fv_scan_read rtl/lat/gz_lat_pkg.sv rtl/common/gz_delay.sv rtl/common/gz_rf_1r1w.sv rtl/lat/gz_lat_untracked.sv rtl/lat/gz_lat_table.sv rtl/lat/gz_lat_scan.sv dv/lat/formal/fv_scan_read.sv
-# The register file is listed below for the simulator run only: this front end
-# does not synthesize $onehot, which gz_lat_regs uses, so the proof starts at
-# the scanner's command port. The table drops out of the proof, because the
+# The register file is listed below for the simulator run only, and the proof
+# starts at the scanner's command port. The table drops out of the proof, because the
 # read's timing does not depend on it.
 # The cover run reaches a done, a done with changed set, and a done after
 # the longest wait (Slots + 2 cycles, within the bound).
