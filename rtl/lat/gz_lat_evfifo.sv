@@ -276,6 +276,7 @@ module gz_lat_evfifo
   `GZ_ASSERT(a_pop_rules, evt_pop_i |-> !stream_en_i && !out_valid_q && level_q != '0)
   `GZ_ASSERT_MUTEX(a_pop_or_fetch, evt_pop_i, fetch)
   `GZ_ASSERT(a_pop_data, pop_q && !evt_pop_i |=> evt_valid_o)
+  `GZ_ASSERT(a_pop_spacing, evt_pop_i |=> !evt_pop_i)  // the data of a pop lands a cycle later
 
   // stream handshake
   `GZ_ASSERT(a_rec_hold, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_data_o))

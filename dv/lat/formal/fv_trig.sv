@@ -95,6 +95,20 @@ module fv_trig
     end
   end
 
+  // EVT_POP follows the register file's rules, at most one in two cycles.
+  logic evt_pop;
+  logic evt_pop_q;
+
+  assign evt_pop = free_i[49] && !evt_pop_q && !free_i[47] && !stream_busy && evt_level != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_pop_q <= 1'b0;
+    end else begin
+      evt_pop_q <= evt_pop;
+    end
+  end
+
   assign trig_en  = trig_en_q;
   assign evt_en   = evt_en_q;
   assign trig_ack = free_i[41];
@@ -124,7 +138,7 @@ module fv_trig
       .rec_ready_i  (free_i[48]),
       .rec_data_o   (),
       .stream_busy_o(stream_busy),
-      .evt_pop_i    (free_i[49] && !free_i[47] && !stream_busy && evt_level != '0),
+      .evt_pop_i    (evt_pop),
       .evt_level_o  (evt_level),
       .evt_data_o   (),
       .evt_valid_o  (evt_valid)
