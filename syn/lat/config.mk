@@ -50,6 +50,7 @@ export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(GZ_ROOT)/syn/data_pins_only.tcl
 
 # ROUTING
+export POST_GLOBAL_ROUTE_TCL = $(GZ_ROOT)/syn/hold_margin_off.tcl
 export POST_DETAIL_ROUTE_TCL = $(GZ_ROOT)/syn/route_again.tcl
 
 # SIGN-OFF REPORT

@@ -20,6 +20,13 @@ create_clock -name clk_virtual -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
 set_clock_latency $insertion_delay [get_clocks clk]
 
+# The one latency serves both corners, while the tree inserts only about
+# 190 to 270 ps at the fast corner, so the outputs need hold buffers there,
+# and routing took 5 to 26 ps of the hold slack that the repair left them.
+# The outputs therefore carry a hold margin of 40 ps for the repair, which the
+# layout drops after global routing, as for gz_ela.
+set_clock_uncertainty -hold 40 -from [get_clocks clk] -to [get_clocks clk_virtual]
+
 # PORT BUDGETS
 # The logic outside the block takes a fifth of the period on each side.
 # The minimum input delay stands for the clock-to-output time of the sending
