@@ -25,25 +25,22 @@ TARGET = 90.0
 COVER_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # GUZHENG-LAT
-# --block lat reads gz_lat's file list, tests and exclusions. Its line and
-# branch figures count only the files of that list, and the named cover points
-# of the test plan must each be hit by the model in some test.
+# --block lat reads gz_lat's file list, tests and exclusions, and the named
+# cover points of its test plan must each be hit by the model in some test.
 PLAN = None
 PLAN_SECTION = "Cover points"
 MODEL_TOPS = ()
-STRICT = False
 COVER_LINE = re.compile(r"cover:(.*)")
 
 
 def select_block(block, build=None):
-    global BUILD, EXCLUSIONS, RTL_LIST, PLAN, MODEL_TOPS, STRICT
+    global BUILD, EXCLUSIONS, RTL_LIST, PLAN, MODEL_TOPS
     if block == "lat":
         BUILD = ROOT / "build/lat-coverage"
         EXCLUSIONS = ROOT / "dv/lat/coverage/exclusions.txt"
         RTL_LIST = "rtl/lat/gz_lat.f"
         PLAN = ROOT / "doc/lat/test_plan.rst"
         MODEL_TOPS = ("tb_lat",)
-        STRICT = True
         run_tests.TESTS = ROOT / "dv/lat/tests/tests.txt"
         run_tests.KNOWN = ROOT / "dv/lat/tests/known_issues.txt"
     if build:
@@ -166,11 +163,8 @@ def line_set(text):
     return lines
 
 
-def summarize(merged, rules, scope=None):
-    """Per RTL file: lines {line: hit}, branches {key: hit}, covers {name: hits}.
-
-    With a scope, only the files in it are counted.
-    """
+def summarize(merged, rules, scope):
+    """Per RTL file of scope: lines {line: hit}, branches {key: hit}, covers {name: hits}."""
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     covers = defaultdict(dict)
@@ -181,7 +175,7 @@ def summarize(merged, rules, scope=None):
             continue
         kind = fields.get("t")
         line = int(fields.get("l", "0"))
-        if scope is not None and path not in scope:
+        if path not in scope:
             continue
         if kind == "user":
             name = fields.get("o", "")
@@ -328,7 +322,7 @@ def main():
             state = "pass" if reason is None else f"fail: {reason}"
             if test.name in known and reason is not None:
                 state = f"known issue: {reason}"
-            elif STRICT and reason is not None and not args.report_only:
+            elif reason is not None and not args.report_only:
                 problems.append(f"{test.name} failed: {reason}")
             if data is None:
                 state += ", no coverage data"
@@ -359,7 +353,7 @@ def main():
         else:
             command = ["verilator_coverage", "--annotate", str(BUILD / "annotated"), str(merged)]
             code, _ = run_tests.run_command(command, BUILD, log, 600)
-            if STRICT and code != 0:
+            if code != 0:
                 problems.append(f"annotation failed, see {log.relative_to(ROOT)}")
     if not merged.exists():
         problems.append("no merged coverage data")
@@ -378,7 +372,7 @@ def main():
     except (OSError, ValueError) as error:
         listed = []
         problems.append(f"{RTL_LIST}: {error}")
-    lines, branches, covers = summarize(merged, rules, set(listed) if STRICT else None)
+    lines, branches, covers = summarize(merged, rules, set(listed))
     for path in listed:
         if path not in lines and not path.endswith("_pkg.sv") and not excluded(rules, path):
             problems.append(f"{path} has no coverage points")
