@@ -629,6 +629,16 @@ module tb_lat_trig;
     return o;
   endfunction
 
+  // Four sources on each of count edges, from the fourth edge ahead
+  task automatic schedule_full(int count);
+    for (int fill = 0; fill < count; fill++) begin
+      hs_t h;
+      h = random_hs_at(edge_n + 4 + fill);
+      h = orphans_and_full(h);
+      hs[edge_n+4+fill] = h;
+    end
+  endtask
+
   // DIRECTED: FOUR RECORDS AT ONE EDGE AND THE FULL RULE
   task automatic case_full();
     quiet();
@@ -641,23 +651,13 @@ module tb_lat_trig;
     stream_want = 1'b0;
     tick(2);
     // four sources a cycle: orphan on both responses, full request, timeout
-    for (int fill = 0; fill < 70; fill++) begin
-      hs_t h;
-      h = random_hs_at(edge_n + 4 + fill);
-      h = orphans_and_full(h);
-      hs[edge_n+4+fill] = h;
-    end
+    schedule_full(70);
     tick(90);
     if (m_fifo.size() != Depth) fail($sformatf("FIFO holds %0d after the fill", m_fifo.size()));
     // pop one and keep writing four: the pop never makes room at its edge
     for (int i = 0; i < 6; i++) begin
       pop_req = 1'b1;
-      for (int fill = 0; fill < 3; fill++) begin
-        hs_t h;
-        h = random_hs_at(edge_n + 4 + fill);
-        h = orphans_and_full(h);
-        hs[edge_n+4+fill] = h;
-      end
+      schedule_full(3);
       tick(12);
     end
     // partial write: level 254 takes the first two of four
@@ -665,12 +665,7 @@ module tb_lat_trig;
       pop_req = 1'b1;
       tick(4);
     end
-    begin
-      hs_t h;
-      h = random_hs_at(edge_n + 4);
-      h = orphans_and_full(h);
-      hs[edge_n+4] = h;
-    end
+    schedule_full(1);
     tick(14);
     p_rsp = 0;
     p_req = 0;
@@ -692,12 +687,7 @@ module tb_lat_trig;
     p_req = 1000;
     p_tmo = 1000;
     stream_want = 1'b0;
-    for (int fill = 0; fill < 50; fill++) begin
-      hs_t h;
-      h = random_hs_at(edge_n + 4 + fill);
-      h = orphans_and_full(h);
-      hs[edge_n+4+fill] = h;
-    end
+    schedule_full(50);
     tick(70);
     p_ready = 1000;
     stream_want = 1'b1;
@@ -774,12 +764,7 @@ module tb_lat_trig;
     auto_ack = 1'b0;
     ack_force = 1'b0;
     tick(2);
-    for (int fill = 0; fill < 80; fill++) begin
-      hs_t h;
-      h = random_hs_at(edge_n + 4 + fill);
-      h = orphans_and_full(h);
-      hs[edge_n+4+fill] = h;
-    end
+    schedule_full(80);
     tick(100);
     if (evt_drops !== CntAll || m_drops != CntAll)
       fail($sformatf("EVT_DROPS %0h after the drops, model %0h", evt_drops, m_drops));
