@@ -97,13 +97,15 @@ class lat_test;
   endtask
 
   // CONFIGURATION
+  task write_class_map(int k);
+    bit [31:0] word;
+    word = '0;
+    for (int j = 0; j < 8; j++) word[4*j+:3] = cfg.class_map[8*k+j];
+    write(RegClassMap0 + 12'(4 * k), word);
+  endtask
+
   task configure();
-    for (int k = 0; k < 16; k++) begin
-      bit [31:0] word;
-      word = '0;
-      for (int j = 0; j < 8; j++) word[4*j+:3] = cfg.class_map[8*k+j];
-      write(RegClassMap0 + 12'(4 * k), word);
-    end
+    for (int k = 0; k < 16; k++) write_class_map(k);
     for (int c = 0; c < Classes; c++) begin
       write(class_cfg_addr(c, CfgTimeout), cfg.timeout[c]);
       write(class_cfg_addr(c, CfgSlow), cfg.slow[c]);

@@ -102,19 +102,14 @@ class lat_test_cover extends lat_test;
     for (int round = 0; round < 8; round++) begin
       int unsigned c;
       int unsigned k;
-      bit [31:0] word;
       c = $urandom_range(Classes - 1);
       k = $urandom_range(15);
       if (round % 2) begin
         cfg.slow[c] = 32'($urandom_range(60, 5));
         write(class_cfg_addr(c, CfgSlow), cfg.slow[c]);
       end else begin
-        word = '0;
-        for (int j = 0; j < 8; j++) begin
-          cfg.class_map[8*k+j] = 3'($urandom());
-          word[4*j+:3] = cfg.class_map[8*k+j];
-        end
-        write(RegClassMap0 + 12'(4 * k), word);
+        for (int j = 0; j < 8; j++) cfg.class_map[8*k+j] = 3'($urandom());
+        write_class_map(k);
       end
       arm();
       cycles($urandom_range(200, 50));
