@@ -526,8 +526,9 @@ Each proof is a SymbiYosys file in ``dv/lat/formal`` with a harness
 ``fv_<name>.sv``. The harness drives the unit from the free input ``free_i``
 and states its properties twice: as immediate assertions under ``FORMAL`` for
 the prover, and as concurrent assertions that the simulator checks under the
-random-input testbench ``tb_formal.sv`` (20,000 cycles, two seeds, a reset
-pulse about every 4,096 cycles). ``make lat-formal`` runs every proof and then
+random-input testbench ``dv/formal/tb_formal.sv``, which gz_ela's harnesses
+also run under (20,000 cycles, two seeds, a reset pulse about every 4,096
+cycles). ``make lat-formal`` runs every proof and then
 every harness in the simulator. A failed proof fails the target unless it is
 listed in ``known_issues.txt``, and one that errs, stays undecided or runs
 past ten minutes always fails it.

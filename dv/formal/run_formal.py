@@ -17,6 +17,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = ROOT / "dv/formal"
 BUILD = ROOT / "build/formal"
+TESTBENCH = ROOT / "dv/formal/tb_formal.sv"  # random inputs, shared by every folder
 KNOWN = HERE / "known_issues.txt"
 SBY_TIMEOUT = 2400
 SIM_TIMEOUT = 900
@@ -126,7 +127,7 @@ def simulate(harness, sources, seed):
     work.mkdir(parents=True)
     listing = work / "files.f"
     lines = [f"+incdir+{ROOT / 'rtl'}", f"+define+FV_TOP={harness}"]
-    lines += [str(source) for source in sources] + [str(HERE / "tb_formal.sv")]
+    lines += [str(source) for source in sources] + [str(TESTBENCH)]
     listing.write_text("\n".join(lines) + "\n")
     template = os.environ.get("GZ_SIM_RUN")
     if not template:
@@ -145,7 +146,7 @@ def main():
     parser.add_argument("--no-sim", action="store_true", help="skip the simulator runs")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--dir", type=Path, default=HERE,
-                        help="folder of .sby files, harnesses, tb_formal.sv and known_issues.txt")
+                        help="folder of .sby files, harnesses and known_issues.txt")
     parser.add_argument("--build", type=Path, default=BUILD, help="build folder")
     parser.add_argument("--sby-timeout", type=int, default=SBY_TIMEOUT, metavar="SECONDS",
                         help="wall-clock limit of one proof")
