@@ -46,8 +46,16 @@ module gz_ram_1p #(
     logic [Cols*MacroW-1:0] wdata_pad;
     logic [RowW-1:0] row;
     logic [RowW-1:0] row_q;
+    logic [TileAddrW-1:0] tile_addr;
 
     assign wdata_pad = (Cols * MacroW)'(wdata_i);
+
+    // A RAM shallower than its macro uses the macro's low words
+    if (AddrW < TileAddrW) begin : g_addr_pad
+      assign tile_addr = TileAddrW'(addr_i);
+    end else begin : g_addr_cut
+      assign tile_addr = addr_i[TileAddrW-1:0];
+    end
 
     if (Rows > 1) begin : g_rowsel
       assign row = addr_i[AddrW-1:TileAddrW];
@@ -72,7 +80,7 @@ module gz_ram_1p #(
               .clk    (clk_i),
               .ce_in  (ce),
               .we_in  (we_i),
-              .addr_in(addr_i[TileAddrW-1:0]),
+              .addr_in(tile_addr),
               .wd_in  (wdata_pad[col*MacroW+:MacroW]),
               .rd_out (row_rdata[r][col*MacroW+:MacroW])
           );
@@ -81,7 +89,7 @@ module gz_ram_1p #(
               .clk    (clk_i),
               .ce_in  (ce),
               .we_in  (we_i),
-              .addr_in(addr_i[TileAddrW-1:0]),
+              .addr_in(tile_addr),
               .wd_in  (wdata_pad[col*MacroW+:MacroW]),
               .rd_out (row_rdata[r][col*MacroW+:MacroW])
           );
@@ -90,7 +98,7 @@ module gz_ram_1p #(
               .clk    (clk_i),
               .ce_in  (ce),
               .we_in  (we_i),
-              .addr_in(addr_i[TileAddrW-1:0]),
+              .addr_in(tile_addr),
               .wd_in  (wdata_pad[col*MacroW+:MacroW]),
               .rd_out (row_rdata[r][col*MacroW+:MacroW])
           );
@@ -99,7 +107,7 @@ module gz_ram_1p #(
               .clk    (clk_i),
               .ce_in  (ce),
               .we_in  (we_i),
-              .addr_in(addr_i[TileAddrW-1:0]),
+              .addr_in(tile_addr),
               .wd_in  (wdata_pad[col*MacroW+:MacroW]),
               .rd_out (row_rdata[r][col*MacroW+:MacroW])
           );
