@@ -23,6 +23,16 @@ LAT_MACRO_LEFS = $(foreach macro,$(LAT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 # Extra runner options, for example TEST_ARGS="--only table"
 TEST_ARGS ?=
 
+# TRACE FUNNEL
+FUNNEL_TOP := gz_funnel
+FUNNEL_RTL_F := rtl/funnel/gz_funnel.f
+FUNNEL_RTL_SIM_F := rtl/funnel/gz_funnel_sim.f
+FUNNEL_SDC := syn/funnel/gz_funnel.sdc
+FUNNEL_TESTS := dv/funnel/tests/tests.txt
+FUNNEL_MACROS := fakeram7_2048x39
+FUNNEL_MACRO_LIBS = $(foreach macro,$(FUNNEL_MACROS),$(LIB_DIR)/$(macro).lib)
+FUNNEL_MACRO_LEFS = $(foreach macro,$(FUNNEL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+
 MACROS := \
   fakeregfile_64x64 \
   fakeregfile_128x64 \
@@ -53,8 +63,10 @@ include tools/tools.mk
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 .PHONY: gatesim equiv equiv-synth equiv-routed
 .PHONY: lat-lint lat-test lat-elab lat-synth lat-pnr lat-mutants lat-model lat-coverage lat-formal
+.PHONY: funnel-lint funnel-test funnel-elab funnel-synth funnel-mutants
 
-ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-coverage lat-mutants lat-formal
+ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-coverage lat-mutants lat-formal \
+  funnel-lint funnel-test funnel-elab funnel-mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -204,6 +216,37 @@ lat-equiv-synth:
 
 lat-equiv-routed:
 	$(LAT_EQUIV_ROUTED)
+
+# TRACE FUNNEL TARGETS
+# Lint covers the default build and the small one (Inputs 3, Entries 1024).
+funnel-lint:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(FUNNEL_RTL_SIM_F) \
+	  --top-module $(FUNNEL_TOP) 2>&1 | tee $(BUILD)/lint/verilator_$(FUNNEL_TOP).log
+	verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(FUNNEL_RTL_SIM_F) \
+	  --top-module $(FUNNEL_TOP) -GInputs=3 -GEntries=1024 2>&1 \
+	  | tee $(BUILD)/lint/verilator_$(FUNNEL_TOP)_small.log
+	slang -Wextra -Werror -f rtl/lint/slang.f -f $(FUNNEL_RTL_SIM_F) --top $(FUNNEL_TOP) \
+	  2>&1 | tee $(BUILD)/lint/slang_$(FUNNEL_TOP).log
+	slang -Wextra -Werror -f rtl/lint/slang.f -f $(FUNNEL_RTL_SIM_F) --top $(FUNNEL_TOP) \
+	  -G Inputs=3 -G Entries=1024 2>&1 | tee $(BUILD)/lint/slang_$(FUNNEL_TOP)_small.log
+
+funnel-test:
+	$(PYTHON) scripts/run_tests.py --tests $(FUNNEL_TESTS) --build $(BUILD)/funnel-test \
+	  -j $(JOBS) $(TEST_ARGS)
+
+funnel-elab:
+	@mkdir -p $(BUILD)/funnel-elab
+	$(FUNNEL_ELAB) 2>&1 | tee $(BUILD)/funnel-elab/elab.log
+
+funnel-synth:
+	$(FUNNEL_SYNTH)
+
+# Units whose own tests pass; only their rows of the funnel's mutant table run.
+FUNNEL_MUTANT_UNITS ?=
+
+funnel-mutants:
+	$(PYTHON) scripts/mutants.py --block funnel run --units "$(FUNNEL_MUTANT_UNITS)" -j $(JOBS)
 
 versions:
 	@verilator --version
