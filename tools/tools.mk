@@ -38,6 +38,23 @@ LAT_SYNTH = tools/synth.sh $(BUILD)/lat-synth \
   dont_use="$(DONT_USE)" \
   threads=$(JOBS)
 
+# TRACE FUNNEL
+FUNNEL_ELAB = gatesyn lint \
+  --top $(FUNNEL_TOP) \
+  --rules chip \
+  --no-latches \
+  $(foreach macro,$(FUNNEL_MACROS),--ours rtl/macros/$(macro).sv --blackbox $(macro)) \
+  -f $(FUNNEL_RTL_F)
+
+FUNNEL_SYNTH = tools/synth.sh $(BUILD)/funnel-synth \
+  top=$(FUNNEL_TOP) \
+  filelist=$(FUNNEL_RTL_F) \
+  sdc=$(FUNNEL_SDC) \
+  libs="$(SLOW_LIBS) $(FUNNEL_MACRO_LIBS)" \
+  lefs="$(TECH_LEF) $(CELL_LEF) $(FUNNEL_MACRO_LEFS)" \
+  dont_use="$(DONT_USE)" \
+  threads=$(JOBS)
+
 # SIMULATOR
 # Templates for scripts/run_tests.py: one build (elaboration) per testbench,
 # then one run per test.
