@@ -110,8 +110,37 @@ LAT_TEST_CHOICE = {
 }
 
 
+# TRACE FUNNEL
+FUNNEL_UNITS = [
+    (r"rtl/funnel/gz_funnel_in\.sv", "in"),
+    (r"rtl/funnel/gz_funnel_arb\.sv", "arb"),
+    (r"rtl/funnel/gz_funnel_(cti|trq)\w*\.sv", "cti"),
+    (r"rtl/funnel/gz_funnel_cap\w*\.sv", "cap"),
+    (r"rtl/funnel/gz_funnel_buf\w*\.sv", "buf"),
+    (r"rtl/funnel/gz_funnel_regs\w*\.sv", "regs"),
+    (r"rtl/funnel/gz_funnel\.sv", "top"),
+]
+
+FUNNEL_TEST_CHOICE = {
+    "in": ["top_random_s1"],
+    "arb": ["top_random_s1"],
+    "cti": ["top_random_s1"],
+    "cap": ["top_random_s1"],
+    "buf": ["top_random_s1"],
+    "regs": ["top_regs"],
+    "top": ["top_random_s1"],
+}
+
+
 def select_block(block):
     global TABLE, BUILD, TESTS, SOURCES, UNITS, TEST_CHOICE
+    if block == "funnel":
+        TABLE = ROOT / "dv/funnel/mutants/table.csv"
+        BUILD = ROOT / "build/funnel-mutants"
+        TESTS = "dv/funnel/tests/tests.txt"
+        SOURCES = re.compile(r"rtl/funnel/gz_funnel\w*(?<!_pkg)\.sv")
+        UNITS = FUNNEL_UNITS
+        TEST_CHOICE = FUNNEL_TEST_CHOICE
     if block == "lat":
         TABLE = ROOT / "dv/lat/mutants/table.csv"
         BUILD = ROOT / "build/lat-mutants"
@@ -747,7 +776,7 @@ def run(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--block", choices=["ela", "lat"], default="ela")
+    parser.add_argument("--block", choices=["ela", "lat", "funnel"], default="ela")
     commands = parser.add_subparsers(dest="command", required=True)
     drawing = commands.add_parser("draw", help="add rows to the table")
     drawing.add_argument("--count", type=int, default=30)
