@@ -1,0 +1,438 @@
+// System test of one trace funnel with the monitors that feed it: records, halts and capture.
+package fun_sys_mon_pkg;
+  import gz_lat_regmap_pkg::*;
+  import gz_lat_model_pkg::*;
+  import gz_lat_env_pkg::*;
+  import fun_sys_pkg::*;
+
+  // ONE GZ_LAT AND ITS REFERENCE MODEL
+  // The record stream, trig_ack_i and halt_i belong to the funnel, so only
+  // the APB manager, the port driver and the model's monitor run here.
+  class sys_lat;
+    string name;
+    int input_no;
+    virtual gz_lat_if vif;
+    lat_model model;
+    lat_apb apb;
+    lat_port_driver port;
+    lat_monitor mon;
+
+    function new(string name, int input_no, virtual gz_lat_if vif);
+      this.name = name;
+      this.input_no = input_no;
+      this.vif = vif;
+      model = new();
+      apb = new(vif);
+      port = new(vif);
+      mon = new(vif, model);
+    endfunction
+
+    function void error(string msg);
+      fun_log::error({name, ": ", msg});
+    endfunction
+
+    task start();
+      apb.init();
+      port.init();
+      fork
+        port.run();
+        mon.run();
+      join_none
+    endtask
+
+    task write(bit [11:0] addr, bit [31:0] data);
+      apb.write(addr, data);
+    endtask
+
+    task read(input bit [11:0] addr, output bit [31:0] data);
+      apb.read(addr, data);
+    endtask
+
+    task command(int bit_index);
+      write(RegCmd, 32'd1 << bit_index);
+    endtask
+
+    // Every completion slower than the threshold writes a record, so the
+    // stream carries records at a steady rate.
+    task configure(bit [6:0] trig_en, bit [31:0] slow);
+      write(RegSettle, 32'd0);
+      for (int c = 0; c < Classes; c++) write(class_cfg_addr(c, CfgSlow), slow);
+      write(RegTrigEnable, 32'(trig_en));
+      write(RegEvtEnable, 32'h7F);
+      write(RegRecCtrl, 32'd1);
+    endtask
+
+    // Schedules an orphan response on rsp0 for an ID with no transaction.
+    task inject_orphan(output bit [11:0] id);
+      lat_cycle_t c;
+      bit found;
+      found = 1'b0;
+      while (!found) begin
+        for (int i = 0; i < TbIds; i++) begin
+          if (!port.busy[i]) begin
+            id = 12'(i);
+            found = 1'b1;
+            break;
+          end
+        end
+        if (!found) apb.drive_point();
+      end
+      c.req.valid = 1'b0;
+      c.req.ready = 1'b1;
+      c.req.id = '0;
+      c.req.opcode = '0;
+      c.req.addr = '0;
+      c.rsp[0].valid = 1'b1;
+      c.rsp[0].ready = 1'b1;
+      c.rsp[0].id = id;
+      c.rsp[0].kind = KindDone;
+      c.rsp[1].valid = 1'b0;
+      c.rsp[1].ready = 1'b1;
+      c.rsp[1].id = '0;
+      c.rsp[1].kind = '0;
+      port.script.push_back(c);
+      while (port.script.size() != 0) apb.drive_point();
+    endtask
+
+    function longint predicted();
+      return model.records_seen + model.expected.size() + model.drops_total;
+    endfunction
+  endclass
+
+  // TEST
+  class sys_monitors_test;
+    virtual fun_port_if fvif;
+    fun_regs funnel;
+    fun_xtrig_check check;
+    sys_lat lats[$];
+    int inputs;
+    int entries;
+
+    // knobs
+    int pre_cycles = 400;     // traffic before the fault
+    int post_count = 200;
+    int drain_cycles = 1500;  // traffic after the fault, to fill the monitors' FIFOs
+    bit [31:0] slow = 32'd0;  // every completion is slow and writes a record
+
+    fun_masks masks;
+    int fault_input = 1;
+    longint s;                // sampling edge of the fault's trigger
+    longint arm_edges[$];
+    longint taken_at_stop[MaxInputs];
+    int skid_seen[MaxInputs];
+    fun_capture caps[$];
+    bit caps_wrapped[$];
+
+    function new(virtual fun_port_if fvif, int inputs, int entries);
+      this.fvif = fvif;
+      this.inputs = inputs;
+      this.entries = entries;
+      funnel = new("funnel", fvif, inputs, entries);
+      check = new("funnel pins", fvif, inputs);
+      void'($value$plusargs("pre_cycles=%d", pre_cycles));
+      void'($value$plusargs("post_count=%d", post_count));
+      void'($value$plusargs("drain_cycles=%d", drain_cycles));
+    endfunction
+
+    function void error(string msg);
+      fun_log::error({"sys_monitors: ", msg});
+    endfunction
+
+    function void add_lat(sys_lat lat);
+      lats.push_back(lat);
+    endfunction
+
+    task cycles(int n);
+      repeat (n) funnel.drive_point();
+    endtask
+
+    task arm_funnel();
+      funnel.command(CmdArm);
+      arm_edges.push_back(funnel.apb.last_edge);
+      check.arm(masks, funnel.apb.last_edge);
+    endtask
+
+    task run();
+      $display("test sys_monitors: funnel Inputs %0d Entries %0d; gz_lat IdW %0d Slots %0d on inputs %0d and %0d",
+               inputs, entries, TbIdW, TbSlots, lats[0].input_no, lats[1].input_no);
+      funnel.apb.init();
+      foreach (lats[i]) lats[i].start();
+      fork
+        check.run();
+      join_none
+      reset();
+      setup();
+      capture_fault();
+      capture_rest();
+      account();
+      finish();
+    endtask
+
+    task reset();
+      #1;
+      fvif.rst_n = 1'b0;
+      cycles(4);
+      fvif.rst_n = 1'b1;
+      cycles(2);
+    endtask
+
+    // SETUP
+    // A fault of the gz_lat on the fault input raises channel 0, which halts
+    // every other monitor and is the capture trigger.
+    task setup();
+      masks = new();
+      masks.chan_in[0] = 17'(1 << fault_input);
+      for (int n = 0; n < inputs; n++) if (n != fault_input) masks.chan_halt[0][n] = 1'b1;
+      masks.capture = 4'b0001;
+      masks.upward = 4'b0000;
+      funnel.set_masks(masks.chan_in, masks.chan_halt, masks.capture, masks.upward);
+      funnel.write(RegCtrl, 32'd0);
+      funnel.write(RegPostCount, 32'(post_count));
+      foreach (lats[i])
+        lats[i].configure(lats[i].input_no == fault_input ? 7'(1 << SrcOrphan) : 7'd0, slow);
+
+      arm_funnel();
+      foreach (lats[i]) lats[i].command(CmdArm);
+      // Together the two ports make more than one record a cycle, so the
+      // merge falls behind and the skid buffers are full when the capture stops.
+      foreach (lats[i]) begin
+        lats[i].port.req_pct = 90;
+        lats[i].port.rsp_pct = 90;
+        lats[i].port.ready_pct = 95;
+        lats[i].port.lat_max = 6;
+        lats[i].port.beats_max = 2;
+        lats[i].port.enable = 1'b1;
+      end
+    endtask
+
+    // FIRST CAPTURE
+    task capture_fault();
+      bit [11:0] id;
+      bit reached;
+      sys_lat faulty;
+      foreach (lats[i]) if (lats[i].input_no == fault_input) faulty = lats[i];
+
+      cycles(pre_cycles);
+      faulty.inject_orphan(id);
+      $display("orphan response for ID %0h on input %0d at edge %0d", id, fault_input, fvif.edges);
+      funnel.wait_state(StStopped, 2000, reached);
+      if (!reached) error("the capture did not stop after the fault");
+      cycles(drain_cycles);
+      foreach (lats[i]) lats[i].port.enable = 1'b0;
+      cycles(40);
+
+      // the fault's trigger and the halts it sent
+      s = -1;
+      foreach (check.events[i]) begin
+        if (check.events[i].source == fault_input && s < 0) s = check.events[i].sampled;
+        else error($sformatf("event from source %0d at edge %0d, expected only the fault's",
+                             check.events[i].source, check.events[i].sampled));
+      end
+      if (s < 0) begin
+        error("the fault raised no event at the funnel");
+        return;
+      end
+      $display("fault trigger sampled at edge %0d (timestamp %0d)", s, check.ts_of(s));
+      for (int n = 0; n < inputs; n++) begin
+        fun_edges_t want;
+        if (n != fault_input) want.push_back(s + 5);
+        if (check.halt_pulses[n] != want)
+          error($sformatf("mon_halt_o[%0d] high at %0d edges, expected %0d (edge %0d)", n,
+                          check.halt_pulses[n].size(), want.size(), s + 5));
+      end
+      check_lat_halts();
+      read_capture("first capture", 1'b1);
+    endtask
+
+    // Each gz_lat per its own rules: the faulty one stays ARMED and the
+    // others are HALTED.
+    task check_lat_halts();
+      foreach (lats[i]) begin
+        bit [31:0] status;
+        bit [31:0] irq;
+        bit halted;
+        halted = lats[i].input_no != fault_input;
+        lats[i].read(RegStatus, status);
+        lats[i].read(RegIrqStatus, irq);
+        if (status[1:0] != (halted ? StHalted : StArmed))
+          lats[i].error($sformatf("STATUS.state %0d, expected %0d", status[1:0],
+                                  halted ? StHalted : StArmed));
+        if (irq[IrqHalted] != halted)
+          lats[i].error($sformatf("IRQ_STATUS.halted %0d, expected %0d", irq[IrqHalted], halted));
+      end
+    endtask
+
+    task read_capture(string what, bit first);
+      fun_entry_t list[$];
+      bit wrapped;
+      fun_capture cap;
+      bit [31:0] trig_entry;
+      longint unsigned count;
+      longint arm_edge;
+
+      arm_edge = arm_edges[arm_edges.size() - 1];
+      funnel.read(RegTrigEntry, trig_entry);
+      funnel.read48(RegEntryCountLo, count);
+      funnel.read_buffer(list, wrapped);
+      cap = new(what);
+      cap.split(list);
+      caps.push_back(cap);
+      caps_wrapped.push_back(wrapped);
+      $display("%s: %0d entries written, %0d in the buffer, capture record at %0d, %0d TRIGGER records",
+               what, count, list.size(), cap.trig_index, cap.triggers.size());
+      if (wrapped) begin
+        if (cap.start_index >= 0) error($sformatf("%s wrapped and still holds START", what));
+      end else begin
+        cap.check_start(check.ts_of(arm_edge), 16'((32'd1 << inputs) - 1), post_count);
+      end
+      if (first) begin
+        if (!trig_entry[31]) error("TRIG_ENTRY not valid after the capture trigger");
+        if (cap.triggers.size() != 1) error($sformatf("%0d TRIGGER records, expected the fault's",
+                                                      cap.triggers.size()));
+        else cap.check_trigger(cap.triggers[0], check.ts_of(s), 4'b0001, fault_input, 1'b1, what);
+        cap.check_stop(int'(trig_entry[13:0]), post_count, StopPostCount, wrapped, count);
+        foreach (cap.records[n]) foreach (cap.records[n][i])
+          if (old_of(cap.records[n][i])) error($sformatf("%s: old record of input %0d", what, n));
+      end else begin
+        if (wrapped) error($sformatf("%s wrapped; the test sizes it to keep every entry", what));
+        if (trig_entry[31]) error("TRIG_ENTRY valid in a capture without a trigger");
+        if (cap.triggers.size() != 0) error($sformatf("%s: %0d TRIGGER records, expected none",
+                                                      what, cap.triggers.size()));
+        cap.check_stop(-1, post_count, StopDisarm, wrapped, count);
+      end
+    endtask
+
+    // SECOND CAPTURE
+    // ARM again: the records left in the skid buffers come first, marked
+    // old, and the records the monitors held back follow.
+    task capture_rest();
+      bit reached;
+      longint unsigned taken;
+      int waited;
+      for (int n = 0; n < inputs; n++) begin
+        funnel.read_taken(n, taken);
+        taken_at_stop[n] = longint'(taken);
+      end
+      arm_funnel();
+      waited = 0;
+      foreach (lats[i]) begin
+        while ((lats[i].model.expected.size() != 0 || lats[i].model.level_known != 0 ||
+                lats[i].model.rec_quiet < 12) && waited < 20000) begin
+          cycles(1);
+          waited++;
+        end
+      end
+      if (waited >= 20000) error("the monitors' records did not drain into the second capture");
+      funnel.command(CmdDisarm);
+      funnel.wait_state(StStopped, 8, reached);
+      if (!reached) error("the second capture did not stop at DISARM");
+      read_capture("second capture", 1'b0);
+    endtask
+
+    // ACCOUNTING
+    // Records taken at each input against the buffer, the skid buffers and
+    // TAKEN; each monitor's prediction against what it sent and dropped.
+    task account();
+      for (int n = 0; n < inputs; n++) begin
+        longint unsigned taken;
+        int first;
+        int skid_at_arm;
+        int sent_before_arm;
+        int k1;
+        int k2;
+        funnel.read_taken(n, taken);
+        k1 = caps[0].records[n].size();
+        k2 = caps[1].records[n].size();
+
+        // the first capture holds the last records granted before its stop
+        first = int'(taken_at_stop[n]) - k1;
+        if (first < 0 || (!caps_wrapped[0] && first != 0))
+          error($sformatf("input %0d: %0d records in the first capture, TAKEN %0d at its stop", n,
+                          k1, taken_at_stop[n]));
+        if (longint'(taken) != taken_at_stop[n] + k2)
+          error($sformatf("input %0d: TAKEN %0d, %0d at the first stop and %0d records in the second capture",
+                          n, taken, taken_at_stop[n], k2));
+        if (check.taken[n].size() != int'(taken))
+          error($sformatf("input %0d: %0d records sent, TAKEN %0d with the skid buffer empty", n,
+                          check.taken[n].size(), taken));
+        compare(n, caps[0].records[n], first, "first capture");
+        compare(n, caps[1].records[n], int'(taken_at_stop[n]), "second capture");
+
+        // old records of the second capture
+        sent_before_arm = 0;
+        foreach (check.taken_edge[n][i]) if (check.taken_edge[n][i] < arm_edges[1]) sent_before_arm++;
+        skid_at_arm = sent_before_arm - int'(taken_at_stop[n]);
+        if (skid_at_arm < 0 || skid_at_arm > 2)
+          error($sformatf("input %0d: %0d records in the skid buffer at the second ARM", n, skid_at_arm));
+        foreach (caps[1].records[n][i])
+          if (old_of(caps[1].records[n][i]) != (i < skid_at_arm))
+            error($sformatf("input %0d: record %0d of the second capture has old %0d, %0d were in the skid buffer",
+                            n, i, old_of(caps[1].records[n][i]), skid_at_arm));
+        $display("input %0d: %0d records sent, %0d granted before the first stop (%0d kept), %0d in the skid buffer at the second ARM, %0d in the second capture",
+                 n, check.taken[n].size(), taken_at_stop[n], k1, skid_at_arm, k2);
+        skid_seen[n] = skid_at_arm;
+      end
+      if (skid_seen.max() == '{0})
+        error("no record was left in a skid buffer at the stop, so no old record was checked");
+
+      foreach (lats[i]) begin
+        bit [31:0] drops;
+        bit [31:0] status;
+        lats[i].read(RegEvtDrops, drops);
+        lats[i].read(RegStatus, status);
+        if (lats[i].model.records_seen != check.taken[lats[i].input_no].size())
+          lats[i].error($sformatf("%0d records seen by the model, %0d taken by the funnel",
+                                  lats[i].model.records_seen, check.taken[lats[i].input_no].size()));
+        if (drops != 32'(lats[i].model.drops_total))
+          lats[i].error($sformatf("EVT_DROPS %0d, the model dropped %0d", drops,
+                                  lats[i].model.drops_total));
+        if (lats[i].model.expected.size() != 0 || status[24:16] != 0)
+          lats[i].error($sformatf("%0d predicted records never sent, evt_level %0d",
+                                  lats[i].model.expected.size(), status[24:16]));
+        $display("%s: %0d records predicted = %0d sent + %0d dropped (EVT_DROPS %0d)", lats[i].name,
+                 lats[i].predicted(), lats[i].model.records_seen, lats[i].model.drops_total, drops);
+        if (lats[i].input_no == fault_input && drops == 0)
+          lats[i].error("no record dropped while the capture was stopped; the drain phase is too short");
+        lats[i].model.check_invariants();
+
+        // no handshake after the halt edge made a record
+        if (lats[i].input_no != fault_input) begin
+          foreach (check.taken[lats[i].input_no][j]) begin
+            lat_record_t r;
+            r = check.taken[lats[i].input_no][j];
+            if (longint'(r.ts) > check.ts_of(s + 5))
+              lats[i].error($sformatf("record of a handshake at timestamp %0d, after the halt at %0d",
+                                      r.ts, check.ts_of(s + 5)));
+          end
+        end
+      end
+    endtask
+
+    function void compare(int n, fun_entry_t got[$], int from, string what);
+      foreach (got[i]) begin
+        if (from + i >= check.taken[n].size()) begin
+          error($sformatf("input %0d: %s holds more records than were sent", n, what));
+          return;
+        end
+        if (got[i].data !== check.taken[n][from+i]) begin
+          error($sformatf("input %0d: %s record %0d is %032h, record %0d sent was %032h", n, what, i,
+                          got[i].data, from + i, check.taken[n][from+i]));
+          return;
+        end
+      end
+    endfunction
+
+    task finish();
+      int errors;
+      errors = fun_log::errors + lat_log::errors;
+      $display("cycles checked at the funnel pins: %0d", check.checked_cycles);
+      if (errors == 0) $display("TEST PASSED");
+      else begin
+        $display("%0d errors", errors);
+        $display("TEST FAILED");
+      end
+      $finish;
+    endtask
+  endclass
+
+endpackage

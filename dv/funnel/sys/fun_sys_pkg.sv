@@ -1,0 +1,797 @@
+// Register map, APB manager, cross-trigger checker and buffer readout of the trace funnel for the system testbenches.
+package fun_sys_pkg;
+
+  // FIXED SIZES
+  localparam int MaxInputs = 16;
+  localparam int Channels = 4;
+  localparam int SrcHalt = 16;
+  localparam int SrcPulse = 17;
+  localparam int Sources = 18;
+  localparam int EffectDelay = 4;  // edges from the sampling edge to the effect edge
+
+  // REGISTER OFFSETS
+  localparam bit [11:0] RegId = 12'h000;
+  localparam bit [11:0] RegVersion = 12'h004;
+  localparam bit [11:0] RegCmd = 12'h008;
+  localparam bit [11:0] RegStatus = 12'h00C;
+  localparam bit [11:0] RegIrqStatus = 12'h010;
+  localparam bit [11:0] RegIrqEnable = 12'h014;
+  localparam bit [11:0] RegCaps = 12'h018;
+  localparam bit [11:0] RegCtrl = 12'h01C;
+  localparam bit [11:0] RegPostCount = 12'h020;
+  localparam bit [11:0] RegInputEn = 12'h024;
+  localparam bit [11:0] RegWatermark = 12'h028;
+  localparam bit [11:0] RegTrigEntry = 12'h02C;
+  localparam bit [11:0] RegBufWrptr = 12'h030;
+  localparam bit [11:0] RegBufRdptr = 12'h034;
+  localparam bit [11:0] RegBufLevel = 12'h038;
+  localparam bit [11:0] RegBufData0 = 12'h040;
+  localparam bit [11:0] RegBufTag = 12'h050;
+  localparam bit [11:0] RegEntryCountLo = 12'h060;
+  localparam bit [11:0] RegEntryCountHi = 12'h064;
+  localparam bit [11:0] RegTimestampLo = 12'h068;
+  localparam bit [11:0] RegTimestampHi = 12'h06C;
+  localparam bit [11:0] RegTrigMerged = 12'h070;
+  localparam bit [11:0] RegTrigRecLost = 12'h074;
+  localparam bit [11:0] RegEventsHalt = 12'h078;
+  localparam bit [11:0] RegEventsPulse = 12'h07C;
+  localparam bit [11:0] RegChanIn0 = 12'h080;
+  localparam bit [11:0] RegChanHalt0 = 12'h090;
+  localparam bit [11:0] RegChanOut = 12'h0A0;
+  localparam bit [11:0] RegTaken0 = 12'h100;   // 8 bytes an input
+  localparam bit [11:0] RegEvents0 = 12'h180;  // 4 bytes an input
+
+  localparam bit [31:0] IdValue = 32'h475A_4655;
+
+  // COMMAND BITS
+  localparam int CmdArm = 0;
+  localparam int CmdDisarm = 1;
+  localparam int CmdPulse = 2;
+  localparam int CmdClear = 3;
+
+  // RUN STATES
+  localparam bit [1:0] StDisarmed = 2'd0;
+  localparam bit [1:0] StArmed = 2'd1;
+  localparam bit [1:0] StPost = 2'd2;
+  localparam bit [1:0] StStopped = 2'd3;
+
+  // STOP REASONS
+  localparam bit [1:0] StopPostCount = 2'd0;
+  localparam bit [1:0] StopDisarm = 2'd1;
+  localparam bit [1:0] StopFull = 2'd2;
+
+  // ENTRY KINDS
+  localparam bit [1:0] KindMonitor = 2'd0;
+  localparam bit [1:0] KindStart = 2'd1;
+  localparam bit [1:0] KindTrigger = 2'd2;
+  localparam bit [1:0] KindStop = 2'd3;
+
+  // IRQ_STATUS BITS
+  localparam int IrqStopped = 0;
+  localparam int IrqCapture = 1;
+  localparam int IrqLevel = 2;
+  localparam int IrqRecLost = 3;
+  localparam int IrqChannel0 = 4;
+
+  typedef struct {
+    bit [127:0] data;
+    bit [15:0]  tag;
+  } fun_entry_t;
+
+  typedef struct {
+    int         source;
+    longint     sampled;   // sampling edge
+    bit [3:0]   channels;
+  } fun_event_t;
+
+  typedef longint fun_edges_t[$];
+
+  function automatic fun_edges_t edge_list(longint first, longint second = -1);
+    fun_edges_t list;
+    list.push_back(first);
+    if (second >= 0) list.push_back(second);
+    return list;
+  endfunction
+
+  function automatic bit [1:0] kind_of(fun_entry_t e);
+    return e.tag[15:14];
+  endfunction
+
+  function automatic bit old_of(fun_entry_t e);
+    return e.tag[13];
+  endfunction
+
+  function automatic int input_of(fun_entry_t e);
+    return int'(e.tag[3:0]);
+  endfunction
+
+  function automatic string entry_text(fun_entry_t e);
+    string kind;
+    case (kind_of(e))
+      KindMonitor: kind = $sformatf("input %0d%s", input_of(e), old_of(e) ? " old" : "");
+      KindStart: kind = "START";
+      KindTrigger: kind = "TRIGGER";
+      default: kind = "STOP";
+    endcase
+    return $sformatf("%s tag %04h data %032h", kind, e.tag, e.data);
+  endfunction
+
+  // ERROR LOG
+  class fun_log;
+    static int errors;
+    static int printed;
+
+    static function void error(string msg);
+      errors++;
+      if (printed < 40) $display("[%0t] TB ERROR: %s", $time, msg);
+      else if (printed == 40) $display("[%0t] further errors are counted only", $time);
+      printed++;
+    endfunction
+  endclass
+
+  // CLOCK ALIGNMENT
+  // Threads read sampled values one time unit after a rising edge and drive
+  // two time units after it.
+  class fun_agent;
+    virtual fun_port_if vif;
+    string name;
+
+    function new(string name, virtual fun_port_if vif);
+      this.name = name;
+      this.vif = vif;
+    endfunction
+
+    task sample_point();
+      @(posedge vif.clk);
+      #1;
+    endtask
+
+    task drive_point();
+      @(posedge vif.clk);
+      #2;
+    endtask
+
+    function void error(string msg);
+      fun_log::error({name, ": ", msg});
+    endfunction
+  endclass
+
+  // APB MANAGER
+  class fun_apb extends fun_agent;
+    semaphore lock;
+    int max_wait = 16;
+    longint last_edge;  // edge that completed the last transfer
+    time idle_since = -1;
+
+    function new(string name, virtual fun_port_if vif);
+      super.new(name, vif);
+      lock = new(1);
+    endfunction
+
+    function void init();
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+      vif.pprot = '0;
+    endfunction
+
+    task transfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                  input bit [3:0] strb, output bit [31:0] rdata, output bit slverr);
+      int waits;
+      lock.get();
+
+      // setup phase, back to back with the previous transfer when possible
+      if ($time != idle_since) drive_point();
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = write ? wdata : $urandom();
+      vif.pstrb = write ? strb : 4'h0;
+      vif.pprot = 3'($urandom());
+      drive_point();
+      vif.penable = 1'b1;
+
+      // access phase
+      waits = 0;
+      forever begin
+        sample_point();
+        if (vif.s_pready && vif.s_rst_n) break;
+        if (vif.s_rst_n) waits++;
+        if (waits > max_wait) begin
+          error($sformatf("APB %s 0x%03h: pready not seen in %0d cycles",
+                          write ? "write" : "read", addr, max_wait));
+          break;
+        end
+      end
+      rdata = vif.s_prdata;
+      slverr = vif.s_pslverr;
+      last_edge = vif.edges;
+      if (!write && !slverr && $isunknown(vif.s_prdata))
+        error($sformatf("APB read 0x%03h: prdata unknown", addr));
+
+      #1;
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      idle_since = $time;
+      lock.put();
+    endtask
+  endclass
+
+  // SOFTWARE VIEW OF ONE FUNNEL
+  class fun_regs extends fun_agent;
+    fun_apb apb;
+    int inputs;
+    int entries;
+
+    function new(string name, virtual fun_port_if vif, int inputs, int entries);
+      super.new(name, vif);
+      this.inputs = inputs;
+      this.entries = entries;
+      apb = new(name, vif);
+    endfunction
+
+    task write(bit [11:0] addr, bit [31:0] data, bit expect_err = 1'b0);
+      bit [31:0] unused;
+      bit slverr;
+      apb.transfer(1'b1, addr, data, 4'hF, unused, slverr);
+      if (slverr != expect_err)
+        error($sformatf("write 0x%03h = 0x%08h: pslverr %0d, expected %0d", addr, data, slverr,
+                        expect_err));
+    endtask
+
+    task read(input bit [11:0] addr, output bit [31:0] data, input bit expect_err = 1'b0);
+      bit slverr;
+      apb.transfer(1'b0, addr, '0, 4'h0, data, slverr);
+      if (slverr != expect_err)
+        error($sformatf("read 0x%03h: pslverr %0d, expected %0d", addr, slverr, expect_err));
+    endtask
+
+    task expect_reg(bit [11:0] addr, bit [31:0] want, string what, bit [31:0] mask = '1);
+      bit [31:0] data;
+      read(addr, data);
+      if ((data & mask) != (want & mask))
+        error($sformatf("%s (0x%03h) 0x%08h, expected 0x%08h", what, addr, data & mask,
+                        want & mask));
+    endtask
+
+    // Returns after the edge that completes the write.
+    task command(int bit_index, bit [3:0] channels = '0);
+      write(RegCmd, (32'd1 << bit_index) | (32'(channels) << 8));
+    endtask
+
+    task read48(input bit [11:0] lo_addr, output longint unsigned value);
+      bit [31:0] lo;
+      bit [31:0] hi;
+      read(lo_addr, lo);
+      read(lo_addr + 12'd4, hi);
+      value = {hi[15:0], lo};
+    endtask
+
+    task read_taken(input int n, output longint unsigned value);
+      read48(RegTaken0 + 12'(8 * n), value);
+    endtask
+
+    task read_state(output bit [1:0] state, output bit [1:0] reason);
+      bit [31:0] status;
+      read(RegStatus, status);
+      state = status[1:0];
+      reason = status[7:6];
+    endtask
+
+    task wait_state(bit [1:0] want, int polls_max, output bit reached);
+      bit [1:0] state;
+      bit [1:0] reason;
+      reached = 1'b0;
+      for (int i = 0; i < polls_max; i++) begin
+        read_state(state, reason);
+        if (state == want) begin
+          reached = 1'b1;
+          return;
+        end
+      end
+    endtask
+
+    task set_masks(bit [16:0] chan_in[Channels], bit [15:0] chan_halt[Channels], bit [3:0] capture,
+                   bit [3:0] upward);
+      for (int c = 0; c < Channels; c++) begin
+        write(RegChanIn0 + 12'(4 * c), 32'(chan_in[c]));
+        write(RegChanHalt0 + 12'(4 * c), 32'(chan_halt[c]));
+      end
+      write(RegChanOut, 32'(capture) | (32'(upward) << 8));
+    endtask
+
+    // One fetch: BUF_DATA0 moves the entry to the holding register.
+    task fetch(output fun_entry_t e, output bit refused);
+      bit [31:0] word;
+      bit slverr;
+      apb.transfer(1'b0, RegBufData0, '0, 4'h0, word, slverr);
+      refused = slverr;
+      e.data = '0;
+      e.tag = '0;
+      if (slverr) return;
+      e.data[31:0] = word;
+      for (int i = 1; i < 4; i++) begin
+        read(RegBufData0 + 12'(4 * i), word);
+        e.data[32*i+:32] = word;
+      end
+      read(RegBufTag, word);
+      e.tag = word[15:0];
+    endtask
+
+    // Reads a circular-mode capture from its oldest entry.
+    task read_buffer(output fun_entry_t list[$], output bit wrapped);
+      bit [31:0] status;
+      bit [31:0] wrptr;
+      int count;
+      fun_entry_t e;
+      bit refused;
+      list.delete();
+      read(RegStatus, status);
+      read(RegBufWrptr, wrptr);
+      wrapped = status[2];
+      if (wrapped) begin
+        write(RegBufRdptr, wrptr);
+        count = entries;
+      end else begin
+        write(RegBufRdptr, 32'd0);
+        count = int'(wrptr);
+      end
+      for (int i = 0; i < count; i++) begin
+        fetch(e, refused);
+        if (refused) begin
+          error($sformatf("fetch of entry %0d of %0d refused", i, count));
+          return;
+        end
+        list.push_back(e);
+      end
+      if (!wrapped) begin
+        fetch(e, refused);
+        if (!refused) error("a fetch at BUF_WRPTR of an unwrapped buffer was not refused");
+      end
+    endtask
+  endclass
+
+  // APPLIED MASKS
+  class fun_masks;
+    bit [16:0] chan_in[Channels];
+    bit [15:0] chan_halt[Channels];
+    bit [3:0] capture;
+    bit [3:0] upward;
+    longint arm_edge = -1;
+
+    function bit [3:0] channels_of(int source);
+      bit [3:0] result;
+      result = '0;
+      for (int c = 0; c < Channels; c++) result[c] = chan_in[c][source];
+      return result;
+    endfunction
+
+    function bit [15:0] halts_of(bit [3:0] channels);
+      bit [15:0] result;
+      result = '0;
+      for (int c = 0; c < Channels; c++) if (channels[c]) result |= chan_halt[c];
+      return result;
+    endfunction
+  endclass
+
+  // CROSS-TRIGGER CHECKER
+  // Follows the funnel's pins edge by edge and checks every acknowledge,
+  // halt pulse and upward trigger against the masks the test applied. It
+  // also keeps the events and the records taken at each input.
+  class fun_xtrig_check extends fun_agent;
+    int inputs;
+    fun_masks applied[$];  // in ARM order
+    fun_masks none;
+
+    // reset
+    bit reset_seen;
+    bit in_reset = 1'b1;
+    int high_edges;
+    int low_edges;
+    longint reset_end = -1;  // edge that ended the last reset
+
+    // inputs as the funnel takes them
+    bit [15:0] trig_prev;
+    bit halt_prev;
+
+    // effects by effect edge
+    bit [15:0] halt_due[longint];
+    bit upward_due[longint];
+    bit [3:0] fired_due[longint];
+
+    // upward pair
+    bit trig_expect;
+    bit trig_known;
+    bit trig_seen;
+
+    // results
+    fun_event_t events[$];
+    longint events_of[Sources];
+    longint merged;
+    bit [3:0] channels_fired;
+    longint trig_rises[$];        // first edge at which trig_o was sampled high
+    longint halt_pulses[MaxInputs][$];  // edges at which mon_halt_o was sampled high
+    bit [127:0] taken[MaxInputs][$];     // records taken at each input
+    longint taken_edge[MaxInputs][$];
+    longint checked_cycles;
+
+    function new(string name, virtual fun_port_if vif, int inputs);
+      super.new(name, vif);
+      this.inputs = inputs;
+      none = new();
+    endfunction
+
+    function longint ts_of(longint at_edge);
+      return at_edge - reset_end - 1;
+    endfunction
+
+    // The test calls this with the edge that completed the ARM write.
+    function void arm(fun_masks masks, longint at_edge);
+      fun_masks m;
+      m = new();
+      m.chan_in = masks.chan_in;
+      m.chan_halt = masks.chan_halt;
+      m.capture = masks.capture;
+      m.upward = masks.upward;
+      m.arm_edge = at_edge;
+      applied.push_back(m);
+    endfunction
+
+    function fun_masks masks_at(longint at_edge);
+      for (int i = applied.size() - 1; i >= 0; i--)
+        if (applied[i].arm_edge <= at_edge) return applied[i];
+      return none;
+    endfunction
+
+    // A PULSE command whose write completed at the edge given.
+    function void pulse(longint at_edge, bit [3:0] channels);
+      fun_masks m;
+      fun_event_t ev;
+      m = masks_at(at_edge);
+      ev.source = SrcPulse;
+      ev.sampled = at_edge;
+      ev.channels = channels;
+      events.push_back(ev);
+      events_of[SrcPulse]++;
+      schedule(at_edge + EffectDelay, m.halts_of(channels), (channels & m.upward) != 0, channels);
+    endfunction
+
+    function void schedule(longint effect, bit [15:0] halts, bit upward, bit [3:0] fired);
+      if (!halt_due.exists(effect)) begin
+        halt_due[effect] = '0;
+        upward_due[effect] = 1'b0;
+        fired_due[effect] = '0;
+      end
+      halt_due[effect] |= halts;
+      upward_due[effect] |= upward;
+      fired_due[effect] |= fired;
+    endfunction
+
+    function bit [15:0] in_mask();
+      return 16'((32'd1 << inputs) - 1);
+    endfunction
+
+    task run();
+      forever begin
+        sample_point();
+        step();
+      end
+    endtask
+
+    function void reset_state();
+      trig_prev = '0;
+      halt_prev = 1'b0;
+      halt_due.delete();
+      upward_due.delete();
+      fired_due.delete();
+      trig_expect = 1'b0;
+      trig_known = 1'b1;
+      trig_seen = 1'b0;
+    endfunction
+
+    function bit outputs_high();
+      return (vif.s_src_ready & in_mask()) != 0 || (vif.s_mon_trig_ack & in_mask()) != 0 ||
+             (vif.s_mon_halt & in_mask()) != 0 || vif.s_trig || vif.s_irq || vif.s_pready ||
+             vif.s_pslverr;
+    endfunction
+
+    function void step();
+      longint k;
+      k = vif.edges;
+
+      // RESET
+      if (!vif.s_rst_n) begin
+        // the first edge in reset may still show the cycle before it
+        if (low_edges > 0 && outputs_high()) error($sformatf("edge %0d: an output is high in reset", k));
+        reset_seen = 1'b1;
+        in_reset = 1'b1;
+        high_edges = 0;
+        low_edges++;
+        return;
+      end
+      low_edges = 0;
+      if (!reset_seen) return;
+      if (in_reset) begin
+        high_edges++;
+        if (outputs_high()) error($sformatf("edge %0d: an output is high in reset", k));
+        if (high_edges == 2) begin
+          in_reset = 1'b0;
+          reset_end = k;
+          reset_state();
+        end
+        return;
+      end
+      checked_cycles++;
+
+      // OUTPUTS OF CYCLE K
+      for (int n = 0; n < inputs; n++) begin
+        if (vif.s_mon_trig_ack[n] !== trig_prev[n])
+          error($sformatf("edge %0d: mon_trig_ack_o[%0d] %b, expected %b (mon_trig_i[%0d] at the edge before)",
+                          k, n, vif.s_mon_trig_ack[n], trig_prev[n], n));
+        if (vif.s_mon_halt[n]) halt_pulses[n].push_back(k);
+      end
+      begin
+        bit [15:0] want;
+        want = halt_due.exists(k - 1) ? halt_due[k-1] : '0;
+        if ((vif.s_mon_halt & in_mask()) !== (want & in_mask()))
+          error($sformatf("edge %0d: mon_halt_o %04h, expected %04h (effect edge %0d)", k,
+                          vif.s_mon_halt & in_mask(), want & in_mask(), k - 1));
+      end
+      if (trig_known && vif.s_trig !== trig_expect)
+        error($sformatf("edge %0d: trig_o %b, expected %b", k, vif.s_trig, trig_expect));
+      if (vif.s_trig && !trig_seen) trig_rises.push_back(k);
+      trig_seen = vif.s_trig;
+
+      // EVENTS SAMPLED AT EDGE K
+      begin
+        fun_masks m;
+        bit [15:0] rise;
+        bit [15:0] halts;
+        bit [3:0] fired;
+        bit upward;
+        m = masks_at(k);
+        rise = vif.s_mon_trig & ~trig_prev & in_mask();
+        halts = '0;
+        fired = '0;
+        upward = 1'b0;
+        for (int n = 0; n < inputs; n++) begin
+          if (rise[n]) begin
+            fun_event_t ev;
+            ev.source = n;
+            ev.sampled = k;
+            ev.channels = m.channels_of(n);
+            events.push_back(ev);
+            events_of[n]++;
+            fired |= ev.channels;
+            if ((ev.channels & m.upward) != 0) upward = 1'b1;
+          end
+        end
+        if (vif.s_halt && !halt_prev) begin
+          fun_event_t ev;
+          ev.source = SrcHalt;
+          ev.sampled = k;
+          ev.channels = m.channels_of(SrcHalt);
+          events.push_back(ev);
+          events_of[SrcHalt]++;
+          fired |= ev.channels;
+        end
+        if (rise != 0 || (vif.s_halt && !halt_prev))
+          schedule(k + EffectDelay, m.halts_of(fired), upward, fired);
+        trig_prev = vif.s_mon_trig & in_mask();
+        halt_prev = vif.s_halt;
+      end
+
+      // UPWARD PAIR AT EFFECT EDGE K
+      begin
+        bit fire;
+        fire = upward_due.exists(k) && upward_due[k];
+        if (vif.s_trig) trig_expect = !vif.s_trig_ack;
+        else trig_expect = fire && !vif.s_trig_ack;
+        if (fire && (vif.s_trig || vif.s_trig_ack)) merged++;
+        if (fired_due.exists(k)) channels_fired |= fired_due[k];
+        trig_known = 1'b1;
+      end
+
+      // RECORDS TAKEN AT EDGE K
+      for (int n = 0; n < inputs; n++) begin
+        if (vif.s_src_valid[n] && vif.s_src_ready[n]) begin
+          taken[n].push_back(vif.s_src_data[n]);
+          taken_edge[n].push_back(k);
+        end
+      end
+
+      // prune
+      if (halt_due.exists(k - 2)) begin
+        halt_due.delete(k - 2);
+        upward_due.delete(k - 2);
+        fired_due.delete(k - 2);
+      end
+    endfunction
+  endclass
+
+  // FOUR-PHASE TRIGGER DRIVER
+  // Raises a trigger and completes the handshake, as a monitor does.
+  class fun_trig_driver;
+    virtual fun_trig_if vif;
+    string name;
+    int release_max = 2;
+
+    function new(string name, virtual fun_trig_if vif);
+      this.name = name;
+      this.vif = vif;
+    endfunction
+
+    function void init();
+      vif.trig = 1'b0;
+    endfunction
+
+    // Returns the edge at which the funnel first samples the trigger high.
+    task fire(output longint sampled, input int wait_max = 64);
+      int waited;
+      @(posedge vif.clk);
+      #2;
+      vif.trig = 1'b1;
+      @(posedge vif.clk);
+      #1;
+      sampled = vif.edges;
+      waited = 0;
+      while (!vif.s_ack && waited < wait_max) begin
+        @(posedge vif.clk);
+        #1;
+        waited++;
+      end
+      if (!vif.s_ack) fun_log::error($sformatf("%s: no acknowledge in %0d cycles", name, wait_max));
+      repeat ($urandom_range(release_max)) @(posedge vif.clk);
+      #1;
+      vif.trig = 1'b0;
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        #1;
+        waited++;
+      end while (vif.s_ack && waited < wait_max);
+      if (vif.s_ack) fun_log::error($sformatf("%s: acknowledge still high %0d cycles after the trigger fell",
+                                              name, wait_max));
+    endtask
+  endclass
+
+  // FOUR-PHASE ACKNOWLEDGE RESPONDER
+  class fun_ack_responder;
+    virtual fun_trig_if vif;
+    int delay_max = 3;
+
+    function new(virtual fun_trig_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void init();
+      vif.ack = 1'b0;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        #1;
+        if (!vif.s_trig) continue;
+        repeat ($urandom_range(delay_max)) @(posedge vif.clk);
+        #1;
+        vif.ack = 1'b1;
+        do begin
+          @(posedge vif.clk);
+          #1;
+        end while (vif.s_trig);
+        vif.ack = 1'b0;
+      end
+    endtask
+  endclass
+
+  // CAPTURE LAYOUT
+  // Splits a capture read from its oldest entry and checks START, the
+  // capture record, the post count and STOP.
+  class fun_capture;
+    string name;
+    fun_entry_t list[$];
+    int start_index = -1;
+    int trig_index = -1;
+    int stop_index = -1;
+    fun_entry_t records[MaxInputs][$];
+    fun_entry_t triggers[$];
+    int others_after_trig;
+
+    function new(string name);
+      this.name = name;
+    endfunction
+
+    function void error(string msg);
+      fun_log::error({name, ": ", msg});
+    endfunction
+
+    function void split(fun_entry_t entries[$]);
+      list = entries;
+      foreach (list[i]) begin
+        fun_entry_t e;
+        e = list[i];
+        if (e.tag[12:4] != 0) error($sformatf("entry %0d: tag bits 12:4 set, %s", i, entry_text(e)));
+        case (kind_of(e))
+          KindMonitor: records[input_of(e)].push_back(e);
+          KindStart: begin
+            if (start_index >= 0) error($sformatf("a second START at entry %0d", i));
+            start_index = i;
+          end
+          KindTrigger: begin
+            triggers.push_back(e);
+            if (e.data[73]) begin
+              if (trig_index >= 0) error($sformatf("a second capture record at entry %0d", i));
+              trig_index = i;
+            end
+          end
+          default: begin
+            if (stop_index >= 0) error($sformatf("a second STOP at entry %0d", i));
+            stop_index = i;
+          end
+        endcase
+        if (kind_of(e) != KindMonitor && (e.tag[13] || e.tag[3:0] != 0))
+          error($sformatf("entry %0d: own record with old or input bits, %s", i, entry_text(e)));
+      end
+    endfunction
+
+    function void check_start(longint arm_ts, bit [15:0] input_en, int post_count);
+      bit [127:0] want;
+      if (start_index != 0) begin
+        error($sformatf("START at entry %0d, expected 0", start_index));
+        return;
+      end
+      want = '0;
+      want[63:0] = arm_ts;
+      want[95:80] = input_en;
+      want[109:96] = 14'(post_count);
+      if (list[0].data !== want)
+        error($sformatf("START %032h, expected %032h", list[0].data, want));
+    endfunction
+
+    function void check_trigger(fun_entry_t e, longint sampled_ts, bit [3:0] channels, int source,
+                                bit capture, string what);
+      bit [127:0] want;
+      want = '0;
+      want[63:0] = sampled_ts;
+      want[67:64] = channels;
+      want[72:68] = 5'(source);
+      want[73] = capture;
+      if (e.data !== want) error($sformatf("%s: TRIGGER %032h, expected %032h", what, e.data, want));
+    endfunction
+
+    // The capture record's index, the post count and STOP. A wrapped capture
+    // has lost its oldest entries, so STOP counts more than the buffer holds.
+    function void check_stop(int trig_entry, int post_count, bit [1:0] reason, bit wrapped,
+                             longint unsigned entry_count);
+      bit [127:0] stop;
+      int oldest;  // buffer index of the first entry of the list
+      oldest = wrapped ? int'(entry_count % longint'(list.size())) : 0;
+      if (stop_index != list.size() - 1) begin
+        error($sformatf("STOP at entry %0d of %0d", stop_index, list.size()));
+        return;
+      end
+      if (trig_entry >= 0 && trig_index >= 0 &&
+          trig_index != (trig_entry - oldest + list.size()) % list.size())
+        error($sformatf("capture record at entry %0d from the oldest, TRIG_ENTRY %0d", trig_index,
+                        trig_entry));
+      if (reason == StopPostCount && trig_index < 0) error("no capture record in the buffer");
+      if (reason == StopPostCount && trig_index >= 0 && stop_index - trig_index - 1 != post_count)
+        error($sformatf("%0d entries between the capture record and STOP, POST_COUNT %0d",
+                        stop_index - trig_index - 1, post_count));
+      stop = list[stop_index].data;
+      if (stop[65:64] != reason) error($sformatf("STOP reason %0d, expected %0d", stop[65:64], reason));
+      if (stop[127:80] != 48'(entry_count))
+        error($sformatf("STOP counts %0d entries, ENTRY_COUNT %0d", stop[127:80], entry_count));
+      if (wrapped ? entry_count <= list.size() : entry_count != list.size())
+        error($sformatf("ENTRY_COUNT %0d with %0d entries in a %s buffer", entry_count, list.size(),
+                        wrapped ? "wrapped" : "unwrapped"));
+      if (stop[79:66] != 0) error($sformatf("STOP %032h has bits 79:66 set", stop));
+    endfunction
+  endclass
+
+endpackage

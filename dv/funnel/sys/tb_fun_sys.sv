@@ -1,0 +1,207 @@
+// System testbench of one trace funnel fed by gz_lat monitors on a shared clock and reset.
+module tb_fun_sys;
+  import gz_lat_regmap_pkg::*;
+  import fun_sys_pkg::*;
+  import fun_sys_mon_pkg::*;
+
+  localparam int HalfPeriod = 5;
+  localparam int Inputs = 3;
+  localparam int Entries = 1024;
+
+  logic clk;
+  longint max_cycles;
+
+  initial clk = 1'b0;
+  always #(HalfPeriod) clk = ~clk;
+
+  fun_port_if fun_bus (.clk(clk));
+  gz_lat_if lat1_bus (.clk(clk));
+  gz_lat_if lat2_bus (.clk(clk));
+
+  logic [Inputs-1:0]             src_valid;
+  logic [Inputs-1:0]             src_ready;
+  logic [Inputs-1:0][127:0]      src_data;
+  logic [Inputs-1:0]             mon_trig;
+  logic [Inputs-1:0]             mon_trig_ack;
+  logic [Inputs-1:0]             mon_halt;
+  logic                          rst_n;
+
+  assign rst_n = fun_bus.rst_n;
+
+  // INPUT 0
+  assign src_valid[0] = 1'b0;
+  assign src_data[0] = '0;
+  assign mon_trig[0] = 1'b0;
+
+  // INPUTS 1 AND 2
+  gz_lat #(
+      .IdW  (TbIdW),
+      .AddrW(TbAddrW),
+      .Slots(TbSlots)
+  ) lat1 (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .req_valid_i (lat1_bus.req_valid),
+      .req_ready_i (lat1_bus.req_ready),
+      .req_id_i    (lat1_bus.req_id[TbIdW-1:0]),
+      .req_opcode_i(lat1_bus.req_opcode),
+      .req_addr_i  (lat1_bus.req_addr[TbAddrW-1:0]),
+      .rsp0_valid_i(lat1_bus.rsp0_valid),
+      .rsp0_ready_i(lat1_bus.rsp0_ready),
+      .rsp0_id_i   (lat1_bus.rsp0_id[TbIdW-1:0]),
+      .rsp0_kind_i (lat1_bus.rsp0_kind),
+      .rsp1_valid_i(lat1_bus.rsp1_valid),
+      .rsp1_ready_i(lat1_bus.rsp1_ready),
+      .rsp1_id_i   (lat1_bus.rsp1_id[TbIdW-1:0]),
+      .rsp1_kind_i (lat1_bus.rsp1_kind),
+      .psel_i      (lat1_bus.psel),
+      .penable_i   (lat1_bus.penable),
+      .pwrite_i    (lat1_bus.pwrite),
+      .paddr_i     (lat1_bus.paddr),
+      .pwdata_i    (lat1_bus.pwdata),
+      .pstrb_i     (lat1_bus.pstrb),
+      .pprot_i     (lat1_bus.pprot),
+      .pready_o    (lat1_bus.pready),
+      .prdata_o    (lat1_bus.prdata),
+      .pslverr_o   (lat1_bus.pslverr),
+      .irq_o       (lat1_bus.irq),
+      .rec_valid_o (src_valid[1]),
+      .rec_ready_i (src_ready[1]),
+      .rec_data_o  (src_data[1]),
+      .trig_o      (mon_trig[1]),
+      .trig_ack_i  (mon_trig_ack[1]),
+      .halt_i      (mon_halt[1])
+  );
+
+  gz_lat #(
+      .IdW  (TbIdW),
+      .AddrW(TbAddrW),
+      .Slots(TbSlots)
+  ) lat2 (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .req_valid_i (lat2_bus.req_valid),
+      .req_ready_i (lat2_bus.req_ready),
+      .req_id_i    (lat2_bus.req_id[TbIdW-1:0]),
+      .req_opcode_i(lat2_bus.req_opcode),
+      .req_addr_i  (lat2_bus.req_addr[TbAddrW-1:0]),
+      .rsp0_valid_i(lat2_bus.rsp0_valid),
+      .rsp0_ready_i(lat2_bus.rsp0_ready),
+      .rsp0_id_i   (lat2_bus.rsp0_id[TbIdW-1:0]),
+      .rsp0_kind_i (lat2_bus.rsp0_kind),
+      .rsp1_valid_i(lat2_bus.rsp1_valid),
+      .rsp1_ready_i(lat2_bus.rsp1_ready),
+      .rsp1_id_i   (lat2_bus.rsp1_id[TbIdW-1:0]),
+      .rsp1_kind_i (lat2_bus.rsp1_kind),
+      .psel_i      (lat2_bus.psel),
+      .penable_i   (lat2_bus.penable),
+      .pwrite_i    (lat2_bus.pwrite),
+      .paddr_i     (lat2_bus.paddr),
+      .pwdata_i    (lat2_bus.pwdata),
+      .pstrb_i     (lat2_bus.pstrb),
+      .pprot_i     (lat2_bus.pprot),
+      .pready_o    (lat2_bus.pready),
+      .prdata_o    (lat2_bus.prdata),
+      .pslverr_o   (lat2_bus.pslverr),
+      .irq_o       (lat2_bus.irq),
+      .rec_valid_o (src_valid[2]),
+      .rec_ready_i (src_ready[2]),
+      .rec_data_o  (src_data[2]),
+      .trig_o      (mon_trig[2]),
+      .trig_ack_i  (mon_trig_ack[2]),
+      .halt_i      (mon_halt[2])
+  );
+
+  assign lat1_bus.rst_n = rst_n;
+  assign lat1_bus.rec_valid = src_valid[1];
+  assign lat1_bus.rec_ready = src_ready[1];
+  assign lat1_bus.rec_data = src_data[1];
+  assign lat1_bus.trig = mon_trig[1];
+  assign lat1_bus.trig_ack = mon_trig_ack[1];
+  assign lat1_bus.halt = mon_halt[1];
+
+  assign lat2_bus.rst_n = rst_n;
+  assign lat2_bus.rec_valid = src_valid[2];
+  assign lat2_bus.rec_ready = src_ready[2];
+  assign lat2_bus.rec_data = src_data[2];
+  assign lat2_bus.trig = mon_trig[2];
+  assign lat2_bus.trig_ack = mon_trig_ack[2];
+  assign lat2_bus.halt = mon_halt[2];
+
+  // FUNNEL
+  gz_funnel #(
+      .Inputs (Inputs),
+      .Entries(Entries)
+  ) funnel (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .src_valid_i   (src_valid),
+      .src_ready_o   (src_ready),
+      .src_data_i    (src_data),
+      .mon_trig_i    (mon_trig),
+      .mon_trig_ack_o(mon_trig_ack),
+      .mon_halt_o    (mon_halt),
+      .trig_o        (fun_bus.trig),
+      .trig_ack_i    (1'b0),
+      .halt_i        (1'b0),
+      .psel_i        (fun_bus.psel),
+      .penable_i     (fun_bus.penable),
+      .pwrite_i      (fun_bus.pwrite),
+      .paddr_i       (fun_bus.paddr),
+      .pwdata_i      (fun_bus.pwdata),
+      .pstrb_i       (fun_bus.pstrb),
+      .pprot_i       (fun_bus.pprot),
+      .pready_o      (fun_bus.pready),
+      .prdata_o      (fun_bus.prdata),
+      .pslverr_o     (fun_bus.pslverr),
+      .irq_o         (fun_bus.irq)
+  );
+
+  assign fun_bus.src_valid = 16'(src_valid);
+  assign fun_bus.src_ready = 16'(src_ready);
+  assign fun_bus.mon_trig = 16'(mon_trig);
+  assign fun_bus.mon_trig_ack = 16'(mon_trig_ack);
+  assign fun_bus.mon_halt = 16'(mon_halt);
+  assign fun_bus.trig_ack = 1'b0;
+  assign fun_bus.halt = 1'b0;
+
+  for (genvar n = 0; n < 16; n++) begin : g_data_tap
+    if (n < Inputs) begin : g_used
+      assign fun_bus.src_data[n] = src_data[n];
+    end else begin : g_unused
+      assign fun_bus.src_data[n] = '0;
+    end
+  end
+
+  // SOURCE RULES
+  // A monitor keeps a record presented, unchanged, until the funnel takes it.
+  for (genvar n = 1; n < Inputs; n++) begin : g_src_rules
+    a_src_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      src_valid[n] && !src_ready[n] |=> src_valid[n] && $stable(src_data[n]))
+      else $error("input %0d: record withdrawn or changed before the funnel took it", n);
+  end
+
+  // WATCHDOG
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    repeat (max_cycles) @(posedge clk);
+    $display("TB ERROR: watchdog, %0d cycles", max_cycles);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  // TEST
+  initial begin
+    int seed;
+    sys_monitors_test test;
+    sys_lat lat;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    fun_bus.rst_n = 1'b1;
+    test = new(fun_bus, Inputs, Entries);
+    lat = new("gz_lat on input 1", 1, lat1_bus);
+    test.add_lat(lat);
+    lat = new("gz_lat on input 2", 2, lat2_bus);
+    test.add_lat(lat);
+    test.run();
+  end
+endmodule
