@@ -1,110 +1,13 @@
 // System test of one trace funnel with the monitors that feed it: records, halts and capture.
 package fun_sys_mon_pkg;
-  import gz_lat_regmap_pkg::*;
-  import gz_lat_model_pkg::*;
-  import gz_lat_env_pkg::*;
   import fun_sys_pkg::*;
-
-  // ONE GZ_LAT AND ITS REFERENCE MODEL
-  // The record stream, trig_ack_i and halt_i belong to the funnel, so only
-  // the APB manager, the port driver and the model's monitor run here.
-  class sys_lat;
-    string name;
-    int input_no;
-    virtual gz_lat_if vif;
-    lat_model model;
-    lat_apb apb;
-    lat_port_driver port;
-    lat_monitor mon;
-
-    function new(string name, int input_no, virtual gz_lat_if vif);
-      this.name = name;
-      this.input_no = input_no;
-      this.vif = vif;
-      model = new();
-      apb = new(vif);
-      port = new(vif);
-      mon = new(vif, model);
-    endfunction
-
-    function void error(string msg);
-      fun_log::error({name, ": ", msg});
-    endfunction
-
-    task start();
-      apb.init();
-      port.init();
-      fork
-        port.run();
-        mon.run();
-      join_none
-    endtask
-
-    task write(bit [11:0] addr, bit [31:0] data);
-      apb.write(addr, data);
-    endtask
-
-    task read(input bit [11:0] addr, output bit [31:0] data);
-      apb.read(addr, data);
-    endtask
-
-    task command(int bit_index);
-      write(RegCmd, 32'd1 << bit_index);
-    endtask
-
-    // Every completion slower than the threshold writes a record, so the
-    // stream carries records at a steady rate.
-    task configure(bit [6:0] trig_en, bit [31:0] slow);
-      write(RegSettle, 32'd0);
-      for (int c = 0; c < Classes; c++) write(class_cfg_addr(c, CfgSlow), slow);
-      write(RegTrigEnable, 32'(trig_en));
-      write(RegEvtEnable, 32'h7F);
-      write(RegRecCtrl, 32'd1);
-    endtask
-
-    // Schedules an orphan response on rsp0 for an ID with no transaction.
-    task inject_orphan(output bit [11:0] id);
-      lat_cycle_t c;
-      bit found;
-      found = 1'b0;
-      while (!found) begin
-        for (int i = 0; i < TbIds; i++) begin
-          if (!port.busy[i]) begin
-            id = 12'(i);
-            found = 1'b1;
-            break;
-          end
-        end
-        if (!found) apb.drive_point();
-      end
-      c.req.valid = 1'b0;
-      c.req.ready = 1'b1;
-      c.req.id = '0;
-      c.req.opcode = '0;
-      c.req.addr = '0;
-      c.rsp[0].valid = 1'b1;
-      c.rsp[0].ready = 1'b1;
-      c.rsp[0].id = id;
-      c.rsp[0].kind = KindDone;
-      c.rsp[1].valid = 1'b0;
-      c.rsp[1].ready = 1'b1;
-      c.rsp[1].id = '0;
-      c.rsp[1].kind = '0;
-      port.script.push_back(c);
-      while (port.script.size() != 0) apb.drive_point();
-    endtask
-
-    function longint predicted();
-      return model.records_seen + model.expected.size() + model.drops_total;
-    endfunction
-  endclass
 
   // TEST
   class sys_monitors_test;
     virtual fun_port_if fvif;
     fun_regs funnel;
     fun_xtrig_check check;
-    sys_lat lats[$];
+    sys_monitor monitors[$];
     int inputs;
     int entries;
 
@@ -112,7 +15,6 @@ package fun_sys_mon_pkg;
     int pre_cycles = 400;     // traffic before the fault
     int post_count = 200;
     int drain_cycles = 1500;  // traffic after the fault, to fill the monitors' FIFOs
-    bit [31:0] slow = 32'd0;  // every completion is slow and writes a record
 
     fun_masks masks;
     int fault_input = 1;
@@ -138,8 +40,8 @@ package fun_sys_mon_pkg;
       fun_log::error({"sys_monitors: ", msg});
     endfunction
 
-    function void add_lat(sys_lat lat);
-      lats.push_back(lat);
+    function void add_monitor(sys_monitor monitor);
+      monitors.push_back(monitor);
     endfunction
 
     task cycles(int n);
@@ -153,10 +55,10 @@ package fun_sys_mon_pkg;
     endtask
 
     task run();
-      $display("test sys_monitors: funnel Inputs %0d Entries %0d; gz_lat IdW %0d Slots %0d on inputs %0d and %0d",
-               inputs, entries, TbIdW, TbSlots, lats[0].input_no, lats[1].input_no);
+      $display("test sys_monitors: funnel Inputs %0d Entries %0d", inputs, entries);
+      foreach (monitors[i]) $display("input %0d: %s", monitors[i].input_no, monitors[i].name);
       funnel.apb.init();
-      foreach (lats[i]) lats[i].start();
+      foreach (monitors[i]) monitors[i].start();
       fork
         check.run();
       join_none
@@ -177,7 +79,7 @@ package fun_sys_mon_pkg;
     endtask
 
     // SETUP
-    // A fault of the gz_lat on the fault input raises channel 0, which halts
+    // A fault seen by the monitor on the fault input raises channel 0, which halts
     // every other monitor and is the capture trigger.
     task setup();
       masks = new();
@@ -188,37 +90,27 @@ package fun_sys_mon_pkg;
       funnel.set_masks(masks.chan_in, masks.chan_halt, masks.capture, masks.upward);
       funnel.write(RegCtrl, 32'd0);
       funnel.write(RegPostCount, 32'(post_count));
-      foreach (lats[i])
-        lats[i].configure(lats[i].input_no == fault_input ? 7'(1 << SrcOrphan) : 7'd0, slow);
+      foreach (monitors[i]) monitors[i].configure(monitors[i].input_no == fault_input);
 
+      // Together the monitors make more than one record a cycle, so the merge
+      // falls behind and the skid buffers are full when the capture stops.
       arm_funnel();
-      foreach (lats[i]) lats[i].command(CmdArm);
-      // Together the two ports make more than one record a cycle, so the
-      // merge falls behind and the skid buffers are full when the capture stops.
-      foreach (lats[i]) begin
-        lats[i].port.req_pct = 90;
-        lats[i].port.rsp_pct = 90;
-        lats[i].port.ready_pct = 95;
-        lats[i].port.lat_max = 6;
-        lats[i].port.beats_max = 2;
-        lats[i].port.enable = 1'b1;
-      end
+      foreach (monitors[i]) monitors[i].arm();
+      foreach (monitors[i]) monitors[i].traffic(1'b1);
     endtask
 
     // FIRST CAPTURE
     task capture_fault();
-      bit [11:0] id;
       bit reached;
-      sys_lat faulty;
-      foreach (lats[i]) if (lats[i].input_no == fault_input) faulty = lats[i];
+      sys_monitor faulty;
+      foreach (monitors[i]) if (monitors[i].input_no == fault_input) faulty = monitors[i];
 
       cycles(pre_cycles);
-      faulty.inject_orphan(id);
-      $display("orphan response for ID %0h on input %0d at edge %0d", id, fault_input, fvif.edges);
+      faulty.inject_fault();
       funnel.wait_state(StStopped, 2000, reached);
       if (!reached) error("the capture did not stop after the fault");
       cycles(drain_cycles);
-      foreach (lats[i]) lats[i].port.enable = 1'b0;
+      foreach (monitors[i]) monitors[i].traffic(1'b0);
       cycles(40);
 
       // the fault's trigger and the halts it sent
@@ -240,26 +132,15 @@ package fun_sys_mon_pkg;
           error($sformatf("mon_halt_o[%0d] high at %0d edges, expected %0d (edge %0d)", n,
                           check.halt_pulses[n].size(), want.size(), s + 5));
       end
-      check_lat_halts();
+      foreach (monitors[i]) monitors[i].check_halted(monitors[i].input_no != fault_input);
+      for (int n = 0; n < inputs; n++)
+        funnel.expect_reg(RegEvents0 + 12'(4 * n), 32'(check.events_of[n]), $sformatf("EVENTS[%0d]", n));
+      funnel.expect_reg(RegEventsHalt, 32'd0, "EVENTS_HALT");
+      funnel.expect_reg(RegTrigMerged, 32'd0, "TRIG_MERGED");
+      funnel.expect_reg(RegTrigRecLost, 32'd0, "TRIG_REC_LOST");
+      funnel.expect_reg(RegIrqStatus, (32'd1 << IrqStopped) | (32'd1 << IrqCapture) |
+                        (32'd1 << IrqChannel0), "IRQ_STATUS");
       read_capture("first capture", 1'b1);
-    endtask
-
-    // Each gz_lat per its own rules: the faulty one stays ARMED and the
-    // others are HALTED.
-    task check_lat_halts();
-      foreach (lats[i]) begin
-        bit [31:0] status;
-        bit [31:0] irq;
-        bit halted;
-        halted = lats[i].input_no != fault_input;
-        lats[i].read(RegStatus, status);
-        lats[i].read(RegIrqStatus, irq);
-        if (status[1:0] != (halted ? StHalted : StArmed))
-          lats[i].error($sformatf("STATUS.state %0d, expected %0d", status[1:0],
-                                  halted ? StHalted : StArmed));
-        if (irq[IrqHalted] != halted)
-          lats[i].error($sformatf("IRQ_STATUS.halted %0d, expected %0d", irq[IrqHalted], halted));
-      end
     endtask
 
     task read_capture(string what, bit first);
@@ -315,9 +196,8 @@ package fun_sys_mon_pkg;
       end
       arm_funnel();
       waited = 0;
-      foreach (lats[i]) begin
-        while ((lats[i].model.expected.size() != 0 || lats[i].model.level_known != 0 ||
-                lats[i].model.rec_quiet < 12) && waited < 20000) begin
+      foreach (monitors[i]) begin
+        while (!monitors[i].drained() && waited < 20000) begin
           cycles(1);
           waited++;
         end
@@ -375,35 +255,21 @@ package fun_sys_mon_pkg;
       if (skid_seen.max() == '{0})
         error("no record was left in a skid buffer at the stop, so no old record was checked");
 
-      foreach (lats[i]) begin
-        bit [31:0] drops;
-        bit [31:0] status;
-        lats[i].read(RegEvtDrops, drops);
-        lats[i].read(RegStatus, status);
-        if (lats[i].model.records_seen != check.taken[lats[i].input_no].size())
-          lats[i].error($sformatf("%0d records seen by the model, %0d taken by the funnel",
-                                  lats[i].model.records_seen, check.taken[lats[i].input_no].size()));
-        if (drops != 32'(lats[i].model.drops_total))
-          lats[i].error($sformatf("EVT_DROPS %0d, the model dropped %0d", drops,
-                                  lats[i].model.drops_total));
-        if (lats[i].model.expected.size() != 0 || status[24:16] != 0)
-          lats[i].error($sformatf("%0d predicted records never sent, evt_level %0d",
-                                  lats[i].model.expected.size(), status[24:16]));
-        $display("%s: %0d records predicted = %0d sent + %0d dropped (EVT_DROPS %0d)", lats[i].name,
-                 lats[i].predicted(), lats[i].model.records_seen, lats[i].model.drops_total, drops);
-        if (lats[i].input_no == fault_input && drops == 0)
-          lats[i].error("no record dropped while the capture was stopped; the drain phase is too short");
-        lats[i].model.check_invariants();
+      foreach (monitors[i]) begin
+        int n;
+        int dropped;
+        n = monitors[i].input_no;
+        monitors[i].account(check.taken[n].size(), dropped);
+        if (n == fault_input && dropped == 0)
+          monitors[i].error("no record dropped while the capture was stopped; the drain phase is too short");
 
-        // no handshake after the halt edge made a record
-        if (lats[i].input_no != fault_input) begin
-          foreach (check.taken[lats[i].input_no][j]) begin
-            lat_record_t r;
-            r = check.taken[lats[i].input_no][j];
-            if (longint'(r.ts) > check.ts_of(s + 5))
-              lats[i].error($sformatf("record of a handshake at timestamp %0d, after the halt at %0d",
-                                      r.ts, check.ts_of(s + 5)));
-          end
+        // no sample or handshake after the halt edge made a record
+        if (n != fault_input) begin
+          foreach (check.taken[n][j])
+            if (monitors[i].record_time(check.taken[n][j]) > check.ts_of(s + 5))
+              monitors[i].error($sformatf("record %032h of timestamp %0d, after the halt at %0d",
+                                          check.taken[n][j], monitors[i].record_time(check.taken[n][j]),
+                                          check.ts_of(s + 5)));
         end
       end
     endtask
@@ -424,7 +290,13 @@ package fun_sys_mon_pkg;
 
     task finish();
       int errors;
-      errors = fun_log::errors + lat_log::errors;
+      string kinds[$];
+      errors = fun_log::errors;
+      foreach (monitors[i]) begin
+        if (monitors[i].kind inside {kinds}) continue;
+        kinds.push_back(monitors[i].kind);
+        errors += monitors[i].model_errors();
+      end
       $display("cycles checked at the funnel pins: %0d", check.checked_cycles);
       if (errors == 0) $display("TEST PASSED");
       else begin

@@ -689,6 +689,40 @@ package fun_sys_pkg;
     endtask
   endclass
 
+  // ONE MONITOR ON A FUNNEL INPUT
+  // The system test drives every monitor through these calls. Its record
+  // stream, trig_ack_i and halt_i belong to the funnel.
+  virtual class sys_monitor;
+    string name;
+    string kind;  // monitors of one kind share one model error count
+    int input_no;
+
+    function new(string name, int input_no);
+      this.name = name;
+      this.input_no = input_no;
+    endfunction
+
+    function void error(string msg);
+      fun_log::error({name, ": ", msg});
+    endfunction
+
+    pure virtual task start();
+    // The fault source alone triggers; every monitor streams its records.
+    pure virtual task configure(bit fault_source);
+    pure virtual task arm();
+    pure virtual function void traffic(bit on);
+    pure virtual task inject_fault();
+    // Its run state and interrupt after the fault, per its own rules.
+    pure virtual task check_halted(bit halted);
+    // Records its model still expects to leave the monitor.
+    pure virtual function bit drained();
+    // Its drop counter against its model; sent is the count at the funnel.
+    pure virtual task account(input int sent, output int dropped);
+    // The time of the sample or handshake that made a record.
+    pure virtual function longint record_time(bit [127:0] record);
+    pure virtual function int model_errors();
+  endclass
+
   // CAPTURE LAYOUT
   // Splits a capture read from its oldest entry and checks START, the
   // capture record, the post count and STOP.

@@ -8,5 +8,6 @@ dv/lat/tb/gz_lat_env_pkg.sv
 dv/funnel/sys/fun_port_if.sv
 dv/funnel/sys/fun_trig_if.sv
 dv/funnel/sys/fun_sys_pkg.sv
+dv/funnel/sys/fun_sys_lat_pkg.sv
 dv/funnel/sys/fun_sys_mon_pkg.sv
 dv/funnel/sys/tb_fun_sys.sv

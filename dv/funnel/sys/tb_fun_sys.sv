@@ -1,7 +1,9 @@
 // System testbench of one trace funnel fed by gz_lat monitors on a shared clock and reset.
 module tb_fun_sys;
-  import gz_lat_regmap_pkg::*;
-  import fun_sys_pkg::*;
+  import gz_lat_regmap_pkg::TbIdW;
+  import gz_lat_regmap_pkg::TbAddrW;
+  import gz_lat_regmap_pkg::TbSlots;
+  import fun_sys_lat_pkg::*;
   import fun_sys_mon_pkg::*;
 
   localparam int HalfPeriod = 5;
@@ -199,9 +201,9 @@ module tb_fun_sys;
     fun_bus.rst_n = 1'b1;
     test = new(fun_bus, Inputs, Entries);
     lat = new("gz_lat on input 1", 1, lat1_bus);
-    test.add_lat(lat);
+    test.add_monitor(lat);
     lat = new("gz_lat on input 2", 2, lat2_bus);
-    test.add_lat(lat);
+    test.add_monitor(lat);
     test.run();
   end
 endmodule
