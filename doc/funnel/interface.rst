@@ -276,7 +276,9 @@ input has an event at one edge:
   one TRIGGER record (see Trigger records).
 
 An event is routed with the masks applied by the last ARM at or before its
-sampling edge. After reset every mask is zero and nothing is routed.
+sampling edge. After reset every mask is zero and nothing is routed. An event
+that raises no channel still counts and, in ARMED or POST, writes its
+record.
 
 Upward trigger
 ~~~~~~~~~~~~~~
@@ -361,13 +363,17 @@ the stop edge is written ahead of STOP too.
 
 ``STATUS.busy`` is set while START, the capture record or STOP waits for its
 grant. ARM is refused while it is set, which can only happen in the two
-cycles after a stop.
+cycles after a stop. An ARM can complete at the edge that writes STOP. STOP
+then goes to its index of the old capture and sets ``IRQ_STATUS.stopped``,
+while the ARM clears the pointers and counts, so STOP is not counted in the
+new capture. ``STATUS.reason`` changes at the stop edge, with the state.
 
 Circular mode
 ~~~~~~~~~~~~~
 
-The buffer never fills. Entry i is written at index i mod ``Entries``, and the
-first write at index 0 after index ``Entries`` - 1 sets the wrapped flag.
+The buffer never fills. Entry i is written at index i mod ``Entries``. In
+both modes the first write at index 0 after index ``Entries`` - 1 sets the
+wrapped flag, which only circular mode uses.
 ``BUF_LEVEL`` is the number of entries written since ARM, at most
 ``Entries``. Software reads after the stop from the oldest entry, which is at
 ``BUF_WRPTR`` if the buffer wrapped and at 0 otherwise.
@@ -388,7 +394,7 @@ kept entry.
 
 ``BUF_LEVEL`` counts entries written and not yet freed.
 ``IRQ_STATUS.level`` is set at every edge after which ``BUF_LEVEL`` is above
-``WATERMARK`` in FIFO mode.
+``WATERMARK`` in FIFO mode, with both values as they are after the edge.
 
 Readout
 -------
@@ -431,7 +437,10 @@ APB rules
 All registers are 32 bits wide. The APB completer has no wait states except
 on fetches. Writes honour ``pstrb_i``, and a byte lane that is not strobed is
 written as zero to ``CMD`` and ``IRQ_STATUS``. Bits not named in a field read
-as zero and ignore writes. A read returns the value in the access cycle. A
+as zero and ignore writes. A read returns the value in the access cycle.
+``prdata_o`` has no defined value when ``pslverr_o`` is high. A value limit
+below applies to the whole 32-bit word as the write would leave it, with the
+lanes that are not strobed taken from the register. A
 transfer completes with ``pslverr_o`` high and changes nothing when:
 
 - its address is not listed (including ``TAKEN`` and ``EVENTS`` of inputs at
@@ -451,7 +460,8 @@ Commands
 ~~~~~~~~
 
 A write to ``CMD`` gives one command. A write with no command bit or more
-than one, or with a bit set outside 3:0 and 11:8, is refused. Every command
+than one, or with a bit set outside 3:0 and 11:8, is refused. Bits 11:8 are
+ignored by every command but PULSE. Every command
 takes effect at the edge that completes its write.
 
 .. list-table::
