@@ -112,14 +112,15 @@ package fun_sys_lat_pkg;
       return model.expected.size() == 0 && model.level_known == 0 && model.rec_quiet >= 12;
     endfunction
 
-    task account(input int sent, output int dropped);
+    // The model has checked every record at its beat already.
+    task account(input bit [127:0] sent[$], output int dropped);
       bit [31:0] drops;
       bit [31:0] status;
       read(RegEvtDrops, drops);
       read(RegStatus, status);
-      if (model.records_seen != sent)
+      if (model.records_seen != sent.size())
         error($sformatf("%0d records seen by the model, %0d taken by the funnel", model.records_seen,
-                        sent));
+                        sent.size()));
       if (drops != 32'(model.drops_total))
         error($sformatf("EVT_DROPS %0d, the model dropped %0d", drops, model.drops_total));
       if (model.expected.size() != 0 || status[24:16] != 0)

@@ -259,7 +259,7 @@ package fun_sys_mon_pkg;
         int n;
         int dropped;
         n = monitors[i].input_no;
-        monitors[i].account(check.taken[n].size(), dropped);
+        monitors[i].account(check.taken[n], dropped);
         if (n == fault_input && dropped == 0)
           monitors[i].error("no record dropped while the capture was stopped; the drain phase is too short");
 

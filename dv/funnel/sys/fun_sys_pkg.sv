@@ -716,8 +716,8 @@ package fun_sys_pkg;
     pure virtual task check_halted(bit halted);
     // Records its model still expects to leave the monitor.
     pure virtual function bit drained();
-    // Its drop counter against its model; sent is the count at the funnel.
-    pure virtual task account(input int sent, output int dropped);
+    // Its drop counter and its model against the records the funnel took.
+    pure virtual task account(input bit [127:0] sent[$], output int dropped);
     // The time of the sample or handshake that made a record.
     pure virtual function longint record_time(bit [127:0] record);
     pure virtual function int model_errors();
