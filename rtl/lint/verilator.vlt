@@ -5,6 +5,7 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/gz_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/gz_hash_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/lat/gz_lat_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/funnel/gz_funnel_pkg.sv"
 // Assertions are disabled by rst_ni, which counts as a synchronous use of the
 // asynchronous reset; no logic uses it that way.
 lint_off -rule SYNCASYNCNET
