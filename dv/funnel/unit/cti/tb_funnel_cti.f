@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/funnel/gz_funnel_pkg.sv
+rtl/funnel/gz_funnel_trq.sv
+rtl/funnel/gz_funnel_cti.sv
+dv/funnel/unit/cti/tb_funnel_cti.sv
+dv/funnel/unit/cti/tb_funnel_cti_sizes.sv
