@@ -276,7 +276,10 @@ input has an event at one edge:
   one TRIGGER record (see Trigger records).
 
 An event is routed with the masks applied by the last ARM at or before its
-sampling edge. After reset every mask is zero and nothing is routed. An event
+sampling edge. An event sampled up to 3 edges before an ARM is therefore
+routed with the old masks, while its effect edge falls in the new capture,
+where it can be the capture trigger and writes its record with a time before
+START's. After reset every mask is zero and nothing is routed. An event
 that raises no channel still counts and, in ARMED or POST, writes its
 record.
 
