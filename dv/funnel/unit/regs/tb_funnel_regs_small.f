@@ -1,0 +1,2 @@
++define+SMALL
+-f dv/funnel/unit/regs/tb_funnel_regs.f
