@@ -365,8 +365,8 @@ takes effect, so its record is written ahead of STOP. An ordinary grant at
 the stop edge is written ahead of STOP too.
 
 ``STATUS.busy`` is set while START, the capture record or STOP waits for its
-grant. ARM is refused while it is set, which can only happen in the two
-cycles after a stop. An ARM can complete at the edge that writes STOP. STOP
+grant. ARM is refused while it is set, which in DISARMED and STOPPED can
+only happen in the two cycles after a stop. An ARM can complete at the edge that writes STOP. STOP
 then goes to its index of the old capture and sets ``IRQ_STATUS.stopped``,
 while the ARM clears the pointers and counts, so STOP is not counted in the
 new capture. ``STATUS.reason`` changes at the stop edge, with the state.
@@ -375,8 +375,8 @@ Circular mode
 ~~~~~~~~~~~~~
 
 The buffer never fills. Entry i is written at index i mod ``Entries``. In
-both modes the first write at index 0 after index ``Entries`` - 1 sets the
-wrapped flag, which only circular mode uses.
+both modes the write at index ``Entries`` - 1 sets the wrapped flag, so it is
+set once ``BUF_WRPTR`` returns to 0. Only circular mode uses it.
 ``BUF_LEVEL`` is the number of entries written since ARM, at most
 ``Entries``. Software reads after the stop from the oldest entry, which is at
 ``BUF_WRPTR`` if the buffer wrapped and at 0 otherwise.
@@ -397,7 +397,8 @@ kept entry.
 
 ``BUF_LEVEL`` counts entries written and not yet freed.
 ``IRQ_STATUS.level`` is set at every edge after which ``BUF_LEVEL`` is above
-``WATERMARK`` in FIFO mode, with both values as they are after the edge.
+``WATERMARK`` in FIFO mode, with ``BUF_LEVEL`` as it is after the edge and
+``WATERMARK`` as it was before it.
 
 Readout
 -------

@@ -114,7 +114,7 @@ module gz_funnel_cap
     end else if (wr_pend_q) begin
       wrptr_q       <= wrptr_q + 1'b1;
       entry_count_q <= entry_count_q + 1'b1;
-      if (wrptr_q == '0 && !start_wr_q) begin
+      if (wrptr_q == '1) begin
         wrapped_q <= 1'b1;
       end
       if (cap_wr_q) begin
@@ -439,6 +439,6 @@ module gz_funnel_cap
   `GZ_COVER(c_capture_full, capture_i && full_stop)
   `GZ_COVER(c_arm_stop_write, arm_i && stop_wr_q)
   `GZ_COVER(c_level_entries, level_q == LevelFull)
-  `GZ_COVER(c_wrap, wr_pend_q && wrptr_q == '0 && !start_wr_q)
+  `GZ_COVER(c_wrap, wr_pend_q && wrptr_q == '1)
 
 endmodule

@@ -174,7 +174,7 @@ module tb_funnel_cap #(
   endfunction
 
   function automatic logic wrapped_m();
-    return m_written > EntriesL;
+    return m_written >= EntriesL;
   endfunction
 
   function automatic int wrptr_m();
@@ -856,7 +856,7 @@ module tb_funnel_cap #(
     drain(100);
   endtask
 
-  // Circular wrap: Entries entries leave wrapped clear, one more sets it
+  // Circular wrap: the write of the last index sets wrapped
   task automatic test_wrap();
     arm_with(1'b0, 1'b0, 0);
     want_ord = 1'b1;
@@ -865,14 +865,14 @@ module tb_funnel_cap #(
     step();
     check("written Entries", 64'(status.entry_count), 64'(Entries));
     check("level Entries", 64'(status.level), 64'(Entries));
-    check("not wrapped yet", 64'(status.wrapped), 64'h0);
+    check("wrapped at the last index", 64'(status.wrapped), 64'h1);
     check("wrptr back at zero", 64'(status.wrptr), 64'h0);
-    check("fetch refused before the wrap", 64'(fetch_ok), 64'h0);
+    check("fetch of a full buffer", 64'(fetch_ok), 64'h1);
     want_ord = 1'b1;
     step();
     want_ord = 1'b0;
     step();
-    check("wrapped after the next write", 64'(status.wrapped), 64'h1);
+    check("still wrapped after the next write", 64'(status.wrapped), 64'h1);
     check("level stays at Entries", 64'(status.level), 64'(Entries));
     check("fetch after the wrap", 64'(fetch_ok), 64'h1);
     cmd_capture = 1'b1;
