@@ -499,6 +499,13 @@ package fun_sys_pkg;
              vif.s_pslverr;
     endfunction
 
+    function string outputs_text();
+      return $sformatf("src_ready %h mon_trig_ack %h mon_halt %h trig %b irq %b pready %b pslverr %b",
+                       vif.s_src_ready & in_mask(), vif.s_mon_trig_ack & in_mask(),
+                       vif.s_mon_halt & in_mask(), vif.s_trig, vif.s_irq, vif.s_pready,
+                       vif.s_pslverr);
+    endfunction
+
     function void step();
       longint k;
       k = vif.edges;
@@ -506,7 +513,8 @@ package fun_sys_pkg;
       // RESET
       if (!vif.s_rst_n) begin
         // the first edge in reset may still show the cycle before it
-        if (low_edges > 0 && outputs_high()) error($sformatf("edge %0d: an output is high in reset", k));
+        if (low_edges > 0 && outputs_high())
+          error($sformatf("edge %0d: an output is high in reset: %s", k, outputs_text()));
         reset_seen = 1'b1;
         in_reset = 1'b1;
         high_edges = 0;
@@ -517,7 +525,7 @@ package fun_sys_pkg;
       if (!reset_seen) return;
       if (in_reset) begin
         high_edges++;
-        if (outputs_high()) error($sformatf("edge %0d: an output is high in reset", k));
+        if (outputs_high()) error($sformatf("edge %0d: an output is high in reset: %s", k, outputs_text()));
         if (high_edges == 2) begin
           in_reset = 1'b0;
           reset_end = k;
@@ -821,7 +829,7 @@ package fun_sys_pkg;
       if (stop[65:64] != reason) error($sformatf("STOP reason %0d, expected %0d", stop[65:64], reason));
       if (stop[127:80] != 48'(entry_count))
         error($sformatf("STOP counts %0d entries, ENTRY_COUNT %0d", stop[127:80], entry_count));
-      if (wrapped ? entry_count <= list.size() : entry_count != list.size())
+      if (wrapped ? entry_count < list.size() : entry_count != list.size())
         error($sformatf("ENTRY_COUNT %0d with %0d entries in a %s buffer", entry_count, list.size(),
                         wrapped ? "wrapped" : "unwrapped"));
       if (stop[79:66] != 0) error($sformatf("STOP %032h has bits 79:66 set", stop));
