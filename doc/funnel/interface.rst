@@ -218,9 +218,8 @@ and wrapping from ``Inputs`` to 0. After reset and at every ARM it starts as
 if requester ``Inputs`` had been granted last. A continuously valid input is
 therefore granted at least once in every ``Inputs`` + 1 ordinary grants.
 
-A record counts as taken from its input when it is granted.
-``TAKEN[n]`` counts input n's grants, each at the edge at which its entry is
-written, one after the grant. A record that is still in a skid buffer
+A record counts as taken from its input when it is granted, and
+``TAKEN[n]`` counts input n's grants at the grant edge. A record that is still in a skid buffer
 when a capture stops stays there, with ``src_ready_o[n]`` low, and is
 granted after START of the next capture with the old tag bit set. Every
 record in a skid buffer at an ARM edge is marked old. No record is taken at
