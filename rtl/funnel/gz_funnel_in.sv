@@ -114,9 +114,6 @@ module gz_funnel_in
     `GZ_ASSERT(a_push_full, push[n] |-> !tail_valid_q)
     `GZ_ASSERT(a_ready_room, ready_q |-> !tail_valid_q)
     `GZ_ASSERT(a_tail_behind_head, tail_valid_q |-> head_valid_q)
-    `GZ_ASSERT(a_head_hold, head_valid_q && !pop |=> head_valid_q && $stable(head_q))
-    `GZ_ASSERT(a_old_hold, head_valid_q && !pop && !arm_i |=> $stable(head_old_q))
-    `GZ_ASSERT(a_old_at_arm, head_valid_q && !pop && arm_i |=> head_old_q)
     `GZ_ASSERT_KNOWN_IF(a_head_known, head_q, head_valid_q)
     `GZ_COVER(c_pop_full, tail_valid_q && pop)
   end
@@ -176,6 +173,16 @@ module gz_funnel_in
   `GZ_ASSERT_KNOWN_IF(a_ready_known, {src_ready_o, req_o, head_old_o}, 1'b1)
   `GZ_ASSERT_KNOWN_IF(a_taken_known, taken_q, 1'b1)
   `GZ_ASSERT(a_counting_onehot, $onehot0(counting_q))
+
+  // Checks over more than one edge name the port vectors, not the signals of
+  // g_skid: Verilator 5.052 keeps one history for a local signal of every
+  // iteration of a generate loop.
+  for (genvar n = 0; n < Inputs; n++) begin : g_head_checks
+    `GZ_ASSERT(a_head_hold, req_o[n] && !grant_i[n] |=> req_o[n] && $stable(head_o[n]))
+    `GZ_ASSERT(a_old_hold, req_o[n] && !grant_i[n] && !arm_i |=> $stable(head_old_o[n]))
+    `GZ_ASSERT(a_old_at_arm, req_o[n] && !grant_i[n] && arm_i |=> head_old_o[n])
+  end
+
   for (genvar n = 0; n < Inputs; n++) begin : g_taken_checks
     `GZ_ASSERT(a_taken_hold, !clear_i && !counting_q[n] |=> $stable(taken_q[n]))
     `GZ_ASSERT(a_taken_step, !clear_i && counting_q[n] && taken_q[n] != TakenMax
