@@ -122,12 +122,12 @@ FUNNEL_UNITS = [
 ]
 
 FUNNEL_TEST_CHOICE = {
-    "in": ["top_random_s1"],
-    "arb": ["top_random_s1"],
-    "cti": ["top_random_s1"],
-    "cap": ["top_random_s1"],
-    "buf": ["top_random_s1"],
-    "regs": ["top_regs"],
+    "in": ["in_unit"],
+    "arb": ["arb_unit"],
+    "cti": ["cti_all_16"],
+    "cap": ["cap_random_s1"],
+    "buf": ["buf_random_s1"],
+    "regs": ["regs_unit"],
     "top": ["top_random_s1"],
 }
 
