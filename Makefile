@@ -243,7 +243,7 @@ funnel-synth:
 	$(FUNNEL_SYNTH)
 
 # Units whose own tests pass; only their rows of the funnel's mutant table run.
-FUNNEL_MUTANT_UNITS ?=
+FUNNEL_MUTANT_UNITS ?= in arb cti cap buf regs top
 
 funnel-mutants:
 	$(PYTHON) scripts/mutants.py --block funnel run --units "$(FUNNEL_MUTANT_UNITS)" -j $(JOBS)
