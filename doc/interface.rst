@@ -5,7 +5,8 @@ Guzheng-ELA cuts a 64-bit state vector from a 256-bit debug bus on every clock,
 maps it to a state ID, and counts states, transitions between state IDs and
 compressed transactions between idle states. It raises ``trig_o`` exactly 16
 cycles after any sample that is new or forbidden, records timestamped events,
-and writes them with table dumps into a circular buffer over AXI4. This note
+and writes them with table dumps into a circular buffer over AXI4 or onto a
+record stream. This note
 is what the ports and registers show. It is written to verify from: every rule
 that a test or the reference model needs is given here once.
 
@@ -75,6 +76,14 @@ Ports
      - in/out
      -
      - id, resp, valid, ready
+   * - ``rec_valid_o``, ``rec_ready_i``
+     - out, in
+     - 1
+     - record stream handshake, see Record stream
+   * - ``rec_data_o``
+     - out
+     - 128
+     - record presented on the stream
    * - ``trig_o``
      - out
      - 1
@@ -96,8 +105,9 @@ in reset until the second rising edge of ``clk_i`` at which ``rst_ni`` is
 sampled high. We call that edge the end of reset.
 
 While in reset ``pready_o``, ``pslverr_o``, ``irq_o``, ``trig_o``,
-``m_axi_awvalid_o``, ``m_axi_wvalid_o`` and ``m_axi_bready_o`` are low and
-samples are ignored. After reset the block is DISARMED, every table is empty,
+``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o`` and
+``rec_valid_o`` are low and samples are ignored. A reset discards the records
+held for the stream, and the trace destination is memory again. After reset the block is DISARMED, every table is empty,
 every counter and status bit is zero, the registers hold their reset values
 and the timestamp is zero in the first cycle after the end of reset.
 
@@ -183,7 +193,7 @@ once.
        empty FIFO it is refused and also sets ``ERROR.pop_empty``
    * - SWEEP_START
      - any state but DRAINING, no sweep busy, trace writer enabled
-     - dumps the table in ``SWEEP_CTRL.table`` into the trace buffer
+     - dumps the table in ``SWEEP_CTRL.table`` through the trace writer
    * - SWEEP_CANCEL
      - sweep busy
      - stops the sweep after the record in flight
@@ -983,25 +993,65 @@ Trace writer
 ------------
 
 The trace writer drains event records, and sweep records while a sweep runs,
-into a circular buffer of ``TRACE_SIZE`` bytes at ``TRACE_BASE`` in system
-memory. It writes 128-bit beats in INCR bursts of 1 to 16 beats (size 4,
-``awcache`` 0011, ``awprot`` 000, ``awlock`` 0, ``awqos`` 0, all strobes set)
-that never cross a 4 KB boundary or the buffer end, with up to four bursts
-outstanding. ``TRACE_WRPTR`` and ``TRACE_RDPTR`` are byte offsets into the
-buffer. The writer never writes the 16 bytes just before ``TRACE_RDPTR``, so
-the buffer is full when the write pointer is 16 bytes behind the read
-pointer. When event and sweep records are both waiting, they alternate.
+to one of two destinations: a circular buffer in system memory, written over
+AXI4, or the record stream. ``TRACE_CTRL.dest`` selects memory (0, the reset
+value) or the stream (1).
+
+The writer takes one record at a time. When an event record waits in the
+event FIFO and the sweep has a record ready at the same take, the writer takes
+the kind that it did not take last (the event record if it has taken none
+since reset). Otherwise it takes the record that waits. This order is the
+same for both destinations, and every record leaves in the order taken.
+
+Destination
+~~~~~~~~~~~
+
+The destination is taken at the enable, that is at the edge that completes
+an APB write which sets ``TRACE_CTRL.enable`` while it reads 0, from the
+value of ``dest`` that the same write leaves. A write that changes ``dest``
+at any other time is accepted and reads back, but the writer keeps the
+destination it took until the next enable. After reset the destination is
+memory.
+
+Records taken before an enable finish at the destination they were taken
+for. A stream enable therefore still lets the memory path write the records
+it holds and complete the bursts in flight (a start-over pending from an
+earlier memory enable included), and a memory enable still lets the stream
+present the records it holds. Software that wants a clean switch disables the
+writer and waits for ``TRACE_STATUS.idle`` before it enables the new
+destination.
+
+Memory
+~~~~~~
+
+The buffer has ``TRACE_SIZE`` bytes at ``TRACE_BASE``. The writer writes
+128-bit beats in INCR bursts of 1 to 16 beats (size 4, ``awcache`` 0011,
+``awprot`` 000, ``awlock`` 0, ``awqos`` 0, all strobes set) that never cross
+a 4 KB boundary or the buffer end, with up to four bursts outstanding.
+``TRACE_WRPTR`` and ``TRACE_RDPTR`` are byte offsets into the buffer. The
+writer never writes the 16 bytes just before ``TRACE_RDPTR``, so the buffer
+is full when the write pointer is 16 bytes behind the read pointer.
 
 A record is stored little-endian: record bit 0 is bit 0 of the byte at the
 lowest address. ``TRACE_WRPTR`` advances only across bursts whose responses,
-and the responses of every earlier burst, came back OKAY. An error response (SLVERR
-or DECERR) sets ``TRACE_STATUS.error`` and ``IRQ_STATUS.trace_err`` and stops
-new bursts. Every outstanding burst issued after the failed one is treated
-as failed, whatever its response, and the records of every failed burst are
-counted in ``TRACE_LOST``, which is final once every burst issued before the
-stop has responded. The next write address rewinds to the start of the first
-failed burst in issue order, which is the earliest burst with an error
-response or any burst after it. Writing resumes there only when software has cleared the
+and the responses of every earlier burst, came back OKAY.
+
+An error response (SLVERR or DECERR) sets ``TRACE_STATUS.error`` and
+``IRQ_STATUS.trace_err`` and stops new bursts at the edge at which it is
+taken (``m_axi_bvalid_i`` and ``m_axi_bready_o`` high). No burst is issued at
+that edge or after it until writing resumes. A burst whose AW is presented in
+the cycle that ends with that edge and is not accepted at it was issued
+before the stop. It stays presented until it is accepted, and its data is
+sent as for every other burst issued before the stop. So in the cycle after
+an error response, ``m_axi_awvalid_o`` is high only for such a burst, never
+for a new one.
+
+Every outstanding burst issued after the failed one is treated as failed,
+whatever its response, and the records of every failed burst are counted in
+``TRACE_LOST``, which is final once every burst issued before the stop has
+responded. The next write address rewinds to the start of the first failed
+burst in issue order, which is the earliest burst with an error response or
+any burst after it. Writing resumes there only when software has cleared the
 error and every burst issued before the stop has finished its data and
 returned its response, so no old burst can land on a slot written after the
 restart.
@@ -1013,17 +1063,17 @@ free space. No burst is issued in the cycle in which a ``TRACE_RDPTR`` write
 takes effect or in the cycle after it, because the free space is worked out a
 cycle ahead of the issue.
 
-Writing 1 to ``TRACE_CTRL.enable`` while it reads 0 starts the buffer over
-once every burst in flight has responded. Until then ``TRACE_WRPTR`` keeps its
-value. Then the next record goes to offset zero, ``TRACE_WRPTR`` reads zero
-and a rewind still pending from an error is dropped, so software sets
-``TRACE_RDPTR`` to zero before it enables the writer. Records of bursts that
-were in flight at the enable belong to the old buffer and are not counted in
-``TRACE_LOST``. Writing 1 while the writer is enabled has no effect. The
-enable clears neither ``TRACE_STATUS.error`` nor ``TRACE_LOST``, and while an
-error is set no burst is issued, so writing after an enable waits for
-TRACE_ERR_CLR. Clearing the enable stops taking records, and bursts already
-formed still complete.
+A memory enable starts the buffer over once every burst in flight has
+responded. Until then ``TRACE_WRPTR`` keeps its value. Then the next record
+goes to offset zero, ``TRACE_WRPTR`` reads zero and a rewind still pending
+from an error is dropped, so software sets ``TRACE_RDPTR`` to zero before it
+enables the writer. Records of bursts that were in flight at the enable
+belong to the old buffer and are not counted in ``TRACE_LOST``. Writing 1 to
+``TRACE_CTRL.enable`` while the writer is enabled has no effect. The enable
+clears neither ``TRACE_STATUS.error`` nor ``TRACE_LOST``, and while an error
+is set no burst is issued, so writing after an enable waits for
+TRACE_ERR_CLR. Clearing the enable stops taking records, and the records
+already taken are still written, in bursts formed by the rules above.
 
 TRACE_ERR_CLR takes effect one cycle after the edge that completes its APB
 write. An error response taken at that edge wins, so the error stays set. A
@@ -1032,12 +1082,60 @@ clear while the writer is disabled ends the stop in the same way: records
 already taken are written from the rewind point, and new records are taken
 only once the writer is enabled again.
 
+``IRQ_STATUS.trace_wmark`` is set when the unread bytes reach
+``TRACE_WMARK`` while the writer is enabled for memory. ``TRACE_BASE`` and
+``TRACE_SIZE`` (multiples of 16 bytes, size 256 bytes or more) can be
+written only while the writer is disabled and idle.
+
+Record stream
+~~~~~~~~~~~~~
+
+With the stream destination every record taken is presented on
+``rec_data_o``, record bit ``i`` on ``rec_data_o[i]``, with ``rec_valid_o``
+high. It leaves at a rising edge at which ``rec_ready_i`` is high too, which
+we call a beat. The handshake is that of gz_lat's record stream:
+
+- once ``rec_valid_o`` is high it stays high, with ``rec_data_o`` unchanged,
+  until the beat;
+- one record leaves per beat, in the order taken, and none is repeated or
+  left out;
+- ``rec_valid_o`` never waits for ``rec_ready_i``, and ``rec_ready_i`` may be
+  high while ``rec_valid_o`` is low, which has no effect;
+- while the block is in reset ``rec_valid_o`` is low.
+
+The stream side holds at most three records, counting every record taken
+for the stream that has not left, the one presented included. The writer
+takes a record at an edge only if the stream side held fewer than three in
+the cycle before that edge. A beat at that edge does not make room for it. A
+record taken at an edge is presented at the earliest in the cycle after the
+next edge. While records wait and ``rec_ready_i`` is high, the writer
+takes a record at every edge, so the stream can carry a beat at every edge.
+
+A stream that is held back only holds the records back. The event FIFO
+fills, and a record that finds it full is dropped as in Event records, a
+sweep waits with its next record, and the trigger never waits.
+
+While the writer is enabled for the stream, no record enters the memory
+path. Once the memory path has finished what it held at the enable, the AXI
+ports stay idle and ``TRACE_WRPTR``, ``TRACE_RDPTR`` and ``TRACE_LOST`` keep
+their values (``TRACE_RDPTR`` changes only by software writes).
+``IRQ_STATUS.trace_wmark`` is not set and ``TRACE_STATUS.full`` reads 0. The
+trace error and TRACE_ERR_CLR concern the memory path only and do not stop
+the stream.
+
+The writer takes records for either destination from the edge after the
+enable, and takes none after the edge that completes a write clearing
+``TRACE_CTRL.enable``. The records already taken for the stream still leave
+on it, in order. A record presented and not taken stays presented, with the same data,
+until its beat, whatever the enable and ``dest``, and the records behind it
+follow. Event records left in the FIFO can then be read by EVT_POP.
+
+Status
+~~~~~~
+
 ``TRACE_STATUS.idle`` is set when no sweep runs, no burst is outstanding,
-the writer holds no record and, while it is enabled, the event FIFO is
-empty. ``IRQ_STATUS.trace_wmark`` is set when the unread bytes reach
-``TRACE_WMARK``. ``TRACE_BASE`` and ``TRACE_SIZE`` (multiples of 16 bytes,
-size 256 bytes or more) can be written only while the writer is disabled and
-idle.
+the writer holds no record for either destination (none presented on the
+stream) and, while it is enabled, the event FIFO is empty.
 
 Sweep
 ~~~~~
@@ -1305,7 +1403,7 @@ cycle before the access phase. The APB completer has no wait states:
      - TRACE_CTRL
      - RW
      - 0
-     - 0 enable
+     - 0 enable, 1 dest (0 memory, 1 stream), see Destination
    * - 0x1C4, 0x1C8
      - TRACE_BASE_LO, _HI
      - RW
@@ -1386,3 +1484,9 @@ Where requests meet
      - the DISARM is taken; the drain ends in DISARMED
    * - an APB write to a shadow register while ARMED
      - accepted; it takes effect at the next ARM
+   * - an error response and a burst ready to issue at one edge
+     - the burst is not issued; its records wait for the end of the stop
+   * - a write of ``TRACE_CTRL.dest`` while the writer is enabled
+     - accepted and read back; the destination changes at the next enable
+   * - clearing ``TRACE_CTRL.enable`` with a record presented on the stream
+     - the record stays presented with the same data until its beat
