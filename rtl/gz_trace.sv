@@ -134,6 +134,7 @@ module gz_trace
   logic   [         1:0]           resp_q;
   logic                            wmark_hit_q;
   logic                            stopped;
+  logic                            err_resp;  // error response taken in this cycle
   logic                            enable_q;
   logic                            restart;
 
@@ -344,9 +345,11 @@ module gz_trace
 
   // BURST FORMATION
   // A burst goes out once IssueBeats beats wait or the oldest waiting beat has waited FlushWait
-  // cycles.
+  // cycles. An error response stops the issue in its own cycle, so no new AW follows it; this
+  // is the one input on the issue path.
+  assign err_resp = bvalid_i && bready_o && bresp_i[1];
   assign stopped = error_q || failing_q || rewind_valid_q || |(slot_valid_q & slot_err_q);
-  assign issue = !aw_pending_q && !stopped && !restart_want && !off_moved_q && (outstanding_q < (SlotW + 1)'(Slots)) &&
+  assign issue = !aw_pending_q && !stopped && !err_resp && !restart_want && !off_moved_q && (outstanding_q < (SlotW + 1)'(Slots)) &&
                  (unassigned_q != '0) && (beats_limit != '0) &&
                  ((unassigned_q >= BufCntW'(IssueBeats)) || (wait_q >= WaitW'(FlushWait)) ||
                   (BufCntW'(beats_limit) <= unassigned_q));
@@ -536,7 +539,7 @@ module gz_trace
   end
 
   assign wmark_pulse_o = cfg_i.enable && (cfg_i.wmark != '0) && unread_reach && !wmark_hit_q;
-  assign err_pulse_o = bvalid_i && bready_o && bresp_i[1] && !error_q;
+  assign err_pulse_o = err_resp && !error_q;
   assign error_o = error_q;
   assign resp_o = resp_q;
   assign full_o = cfg_i.enable && (space_bytes < 32'(BeatBytes));
@@ -562,6 +565,7 @@ module gz_trace
   `GZ_ASSERT(a_no_4k_cross,
              awvalid_o |-> ({1'b0, awaddr_o[11:0]} + {1'b0, awlen_o, 4'h0} + 13'd16 <= 13'd4096))
   `GZ_ASSERT(a_unassigned_bound, unassigned_q <= buf_count + BufCntW'(buf_push))
+  `GZ_ASSERT(a_no_issue_on_error, err_resp |=> !$rose(awvalid_o))
 
 `ifndef SYNTHESIS
   // the bounds from the current read pointer and offset
