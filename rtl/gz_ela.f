@@ -34,6 +34,7 @@ rtl/gz_match_coll.sv
 rtl/gz_match_engine.sv
 rtl/gz_match.sv
 rtl/gz_txn.sv
+rtl/gz_trace_intake.sv
 rtl/gz_trace.sv
 rtl/gz_sweep.sv
 rtl/gz_regs_cmd.sv

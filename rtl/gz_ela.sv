@@ -48,6 +48,11 @@ module gz_ela
     input  logic                m_axi_bvalid_i,
     output logic                m_axi_bready_o,
 
+    // record stream
+    output logic                rec_valid_o,
+    input  logic                rec_ready_i,
+    output logic [RecW-1:0]     rec_data_o,
+
     // cross-trigger
     output logic                trig_o,
     input  logic                trig_ack_i,
@@ -446,6 +451,9 @@ module gz_ela
       .swp_valid_i     (swp_valid),
       .swp_ready_o     (swp_ready),
       .swp_data_i      (swp_data),
+      .rec_valid_o     (rec_valid_o),
+      .rec_ready_i     (rec_ready_i),
+      .rec_data_o      (rec_data_o),
       .awid_o          (m_axi_awid_o),
       .awaddr_o        (m_axi_awaddr_o),
       .awlen_o         (m_axi_awlen_o),
@@ -498,5 +506,8 @@ module gz_ela
   `GZ_ASSERT_KNOWN_IF(a_trig_known, trig_o, 1'b1)
   `GZ_ASSERT_KNOWN_IF(a_pready_known, pready_o, 1'b1)
   `GZ_ASSERT_KNOWN_IF(a_irq_known, irq_o, 1'b1)
+  `GZ_ASSERT_KNOWN_IF(a_rec_valid_known, rec_valid_o, 1'b1)
+  `GZ_ASSERT_KNOWN_IF(a_rec_known, rec_data_o, rec_valid_o)
+  `GZ_ASSERT(a_rec_hold, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_data_o))
 
 endmodule

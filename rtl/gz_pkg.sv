@@ -305,6 +305,7 @@ package gz_pkg;
 
   typedef struct packed {
     logic        enable;
+    logic        stream;  // destination taken at the enable
     logic [47:0] base;
     logic [31:0] size;
     logic [31:0] rdptr;

@@ -161,6 +161,8 @@ module gz_regs
 
   // TRACE AND SWEEP
   logic                                 trace_en_q;
+  logic                                 trace_dest_q;  // as written
+  logic                                 trace_stream_q;  // taken at the enable
   logic     [          47:4]            trace_base_q;
   word_t                                trace_size_q;
   word_t                                trace_rdptr_q;
@@ -338,7 +340,7 @@ module gz_regs
       end
 
       RegTraceCtrl: begin
-        cfg_word = WordW'(trace_en_q);
+        cfg_word = {30'd0, trace_dest_q, trace_en_q};
         writable = 1'b1;
       end
       RegTraceBaseLo: begin
@@ -561,6 +563,8 @@ module gz_regs
       pre_required_q <= 1'b0;
       pre_count_q <= '0;
       trace_en_q <= 1'b0;
+      trace_dest_q <= 1'b0;
+      trace_stream_q <= 1'b0;
       trace_base_q <= '0;
       trace_size_q <= 32'h0000_1000;
       trace_rdptr_q <= '0;
@@ -616,7 +620,11 @@ module gz_regs
 
         RegTraceCtrl: begin
           if (pstrb_i[0]) begin
-            trace_en_q <= pwdata_i[0];
+            trace_en_q   <= pwdata_i[0];
+            trace_dest_q <= pwdata_i[1];
+          end
+          if (pstrb_i[0] && pwdata_i[0] && !trace_en_q) begin
+            trace_stream_q <= pwdata_i[1];
           end
         end
         RegTraceBaseLo:
@@ -654,6 +662,7 @@ module gz_regs
   assign preload_o.count = pre_count_q;
 
   assign trace_cfg_o.enable = trace_en_q;
+  assign trace_cfg_o.stream = trace_stream_q;
   assign trace_cfg_o.base = {trace_base_q, 4'd0};
   assign trace_cfg_o.size = trace_size_q;
   assign trace_cfg_o.rdptr = trace_rdptr_q;

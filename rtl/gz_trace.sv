@@ -1,4 +1,4 @@
-// Trace writer: AXI4 burst writer of 128-bit records into a circular buffer.
+// Trace writer: AXI4 burst writer of 128-bit records into a circular buffer, or a record stream.
 module gz_trace
   import gz_pkg::*;
 #(
@@ -25,6 +25,11 @@ module gz_trace
     input  logic            swp_valid_i,
     output logic            swp_ready_o,
     input  logic [RecW-1:0] swp_data_i,
+
+    // record stream
+    output logic            rec_valid_o,
+    input  logic            rec_ready_i,
+    output logic [RecW-1:0] rec_data_o,
 
     // AXI4 write manager
     output logic [  AxiIdW-1:0] awid_o,
@@ -86,15 +91,8 @@ module gz_trace
   logic                            buf_valid;
   logic   [    RecW-1:0]           buf_data;
   logic   [ BufCntW-1:0]           buf_count;
-  logic                            buf_ready;
   logic                            buf_in_ready;
-
-  // record intake
-  logic                            pop_pending_q;  // one event pop in flight
-  logic                            take_evt;
-  logic                            take_swp;
-  logic                            last_was_evt_q;
-  logic   [ BufCntW-1:0]           reserved;
+  logic                            intake_idle;
 
   // unassigned beats and burst formation
   logic   [ BufCntW-1:0]           unassigned_q;
@@ -135,6 +133,7 @@ module gz_trace
   logic                            wmark_hit_q;
   logic                            stopped;
   logic                            err_resp;  // error response taken in this cycle
+  logic                            mem_enable;
   logic                            enable_q;
   logic                            restart;
 
@@ -267,7 +266,7 @@ module gz_trace
 
   logic restart_want;
 
-  assign restart_want = restart_pend_q || (cfg_i.enable && !enable_q);
+  assign restart_want = restart_pend_q || (mem_enable && !enable_q);
   assign restart = restart_want && (outstanding_q == '0) && (w_bursts_q == '0) && !aw_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,54 +277,37 @@ module gz_trace
       enable_q <= cfg_i.enable;
       if (restart) begin
         restart_pend_q <= 1'b0;
-      end else if (cfg_i.enable && !enable_q) begin
+      end else if (mem_enable && !enable_q) begin
         restart_pend_q <= 1'b1;
       end
     end
   end
 
   // RECORD INTAKE
-  // Event and sweep records alternate when both wait; a beat slot is reserved before an
-  // event pop, because the record arrives a cycle or two later.
-  assign reserved  = buf_count + BufCntW'(pop_pending_q);
-  assign buf_ready = reserved < BufCntW'(BufDepth - 1);
+  assign mem_enable = cfg_i.enable && !cfg_i.stream;
 
-  always_comb begin
-    take_evt = 1'b0;
-    take_swp = 1'b0;
-    if (cfg_i.enable && buf_ready && !pop_pending_q) begin
-      if (!evt_empty_i && swp_valid_i) begin
-        take_evt = !last_was_evt_q;
-        take_swp = last_was_evt_q;
-      end else begin
-        take_evt = !evt_empty_i;
-        take_swp = swp_valid_i;
-      end
-    end
-  end
-
-  assign evt_pop_o = take_evt;
-  assign swp_ready_o = take_swp;
-  assign buf_push = evt_data_valid_i && pop_pending_q || take_swp;
-  assign buf_push_data = take_swp ? swp_data_i : evt_data_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pop_pending_q  <= 1'b0;
-      last_was_evt_q <= 1'b0;
-    end else begin
-      if (take_evt) begin
-        pop_pending_q <= 1'b1;
-      end else if (evt_data_valid_i) begin
-        pop_pending_q <= 1'b0;
-      end
-      if (take_evt) begin
-        last_was_evt_q <= 1'b1;
-      end else if (take_swp) begin
-        last_was_evt_q <= 1'b0;
-      end
-    end
-  end
+  gz_trace_intake #(
+      .BufDepth(BufDepth)
+  ) u_intake (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (cfg_i.enable),
+      .stream_i        (cfg_i.stream),
+      .evt_pop_o       (evt_pop_o),
+      .evt_empty_i     (evt_empty_i),
+      .evt_data_valid_i(evt_data_valid_i),
+      .evt_data_i      (evt_data_i),
+      .swp_valid_i     (swp_valid_i),
+      .swp_ready_o     (swp_ready_o),
+      .swp_data_i      (swp_data_i),
+      .buf_count_i     (buf_count),
+      .buf_push_o      (buf_push),
+      .buf_data_o      (buf_push_data),
+      .rec_valid_o     (rec_valid_o),
+      .rec_ready_i     (rec_ready_i),
+      .rec_data_o      (rec_data_o),
+      .idle_o          (intake_idle)
+  );
 
   gz_fifo #(
       .Width(RecW),
@@ -534,18 +516,18 @@ module gz_trace
     if (!rst_ni) begin
       wmark_hit_q <= 1'b0;
     end else begin
-      wmark_hit_q <= cfg_i.enable && (cfg_i.wmark != '0) && unread_reach;
+      wmark_hit_q <= mem_enable && (cfg_i.wmark != '0) && unread_reach;
     end
   end
 
-  assign wmark_pulse_o = cfg_i.enable && (cfg_i.wmark != '0) && unread_reach && !wmark_hit_q;
+  assign wmark_pulse_o = mem_enable && (cfg_i.wmark != '0) && unread_reach && !wmark_hit_q;
   assign err_pulse_o = err_resp && !error_q;
   assign error_o = error_q;
   assign resp_o = resp_q;
-  assign full_o = cfg_i.enable && (space_bytes < 32'(BeatBytes));
+  assign full_o = mem_enable && (space_bytes < 32'(BeatBytes));
   assign wrptr_o = wrptr_q;
   assign lost_o = lost_q;
-  assign idle_o = !buf_valid && !pop_pending_q && (outstanding_q == '0) && !aw_pending_q &&
+  assign idle_o = intake_idle && !buf_valid && (outstanding_q == '0) && !aw_pending_q &&
                   (w_bursts_q == '0) && (w_left_q == '0);
 
   logic unused_trace;

@@ -144,6 +144,9 @@ module fv_trace
       .swp_valid_i     (swp_valid_q),
       .swp_ready_o     (swp_ready),
       .swp_data_i      ('0),
+      .rec_valid_o     (),
+      .rec_ready_i     (1'b1),
+      .rec_data_o      (),
       .awid_o          (awid),
       .awaddr_o        (awaddr),
       .awlen_o         (awlen),
@@ -560,8 +563,8 @@ module fv_trace
         beats += int'(u_dut.w_len_q[u_dut.w_rd_q+SlotW'(j)]);
       end
     end
-    inv_beats = u_dut.pop_pending_q == evt_data_valid_q &&
-                int'(u_dut.buf_count) + int'(u_dut.pop_pending_q) < BufDepth &&
+    inv_beats = u_dut.u_intake.pop_pending_q == evt_data_valid_q &&
+                int'(u_dut.buf_count) + int'(u_dut.u_intake.pop_pending_q) < BufDepth &&
                 int'(u_dut.buf_count) == beats;
   end
 

@@ -59,6 +59,9 @@ module tb_trace;
       .swp_valid_i     (swp_valid),
       .swp_ready_o     (swp_ready),
       .swp_data_i      (swp_data),
+      .rec_valid_o     (),
+      .rec_ready_i     (1'b0),
+      .rec_data_o      (),
       .awid_o          (awid),
       .awaddr_o        (awaddr),
       .awlen_o         (awlen),
@@ -295,7 +298,7 @@ module tb_trace;
 
   always @(posedge clk_i) rdptr_q <= enable ? wrptr : '0;
 
-  assign cfg = '{enable: enable, base: Base, size: Size, rdptr: rdptr_q, wmark: 32'd0};
+  assign cfg = '{enable: enable, stream: 1'b0, base: Base, size: Size, rdptr: rdptr_q, wmark: 32'd0};
 
   // MAIN
   string test_name;
