@@ -9,6 +9,8 @@ module tb_reset_x;
 
   logic pready, pslverr, irq, trig;
   logic awvalid, wvalid, bready;
+  logic rec_valid;
+  logic [127:0] rec_data;
   logic [31:0] prdata;
   logic [3:0] awid;
   logic [47:0] awaddr;
@@ -65,6 +67,9 @@ module tb_reset_x;
       .m_axi_bresp_i  ('0),
       .m_axi_bvalid_i (1'b0),
       .m_axi_bready_o (bready),
+      .rec_valid_o    (rec_valid),
+      .rec_ready_i    (1'b0),
+      .rec_data_o     (rec_data),
       .trig_o         (trig),
       .trig_ack_i     (1'b0),
       .halt_i         (1'b0)
@@ -77,14 +82,24 @@ module tb_reset_x;
     end
   endtask
 
+  task automatic check_low_in_reset(string name, logic value, int cycle);
+    if (value !== 1'b0) begin
+      $display("ERROR: %s is %b in reset cycle %0d", name, value, cycle);
+      failures++;
+    end
+  endtask
+
   // RESET, THEN CHECK
   // Outputs are sampled on the falling edge, half a period after each rising
   // edge, so every cycle from the release on is seen once.
   initial begin
     failures = 0;
     rst_n = 1'b0;
-    repeat (ResetCycles) @(posedge clk);
-    @(negedge clk);
+    for (int cycle = 1; cycle <= ResetCycles; cycle++) begin
+      @(posedge clk);
+      @(negedge clk);
+      check_low_in_reset("rec_valid_o", rec_valid, cycle);
+    end
     rst_n = 1'b1;
     for (int cycle = 1; cycle <= CheckCycles; cycle++) begin
       @(negedge clk);
@@ -95,6 +110,7 @@ module tb_reset_x;
       check_known("m_axi_awvalid_o", awvalid, cycle);
       check_known("m_axi_wvalid_o", wvalid, cycle);
       check_known("m_axi_bready_o", bready, cycle);
+      check_known("rec_valid_o", rec_valid, cycle);
     end
     if (failures != 0) begin
       $display("TEST FAILED: %0d unknown control outputs", failures);
