@@ -339,6 +339,7 @@
 
 /* TRACE_CTRL */
 #define GZ_ELA_TRACE_CTRL_ENABLE            0x00000001u
+#define GZ_ELA_TRACE_CTRL_DEST_STREAM       0x00000002u  /* clear for memory; taken at the enable */
 
 /* TRACE_BASE_LO bits 3:0 read as zero, TRACE_BASE_HI bits 15:0 */
 #define GZ_ELA_TRACE_BASE_LO_MASK           0xFFFFFFF0u
