@@ -50,7 +50,7 @@ UNITS = [
     (r"rtl/gz_trans\w*\.sv", "trans"),
     (r"rtl/gz_dict\w*\.sv", "dict"),
     (r"rtl/gz_probe\.sv", "probe"),
-    (r"rtl/gz_trace\.sv", "trace"),
+    (r"rtl/gz_trace\w*\.sv", "trace"),
     (r"rtl/gz_sweep\.sv", "sweep"),
     (r"rtl/gz_ela\.sv", "top"),
     (r"rtl/common/gz_\w+\.sv", "common"),
@@ -527,14 +527,31 @@ def sources():
 
 
 # DRAW
+def changed_lines(commit, path):
+    """Line numbers of path at HEAD that differ from commit; every line of a new file."""
+    command = ["git", "diff", "-U0", commit, "HEAD", "--", path]
+    diff = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(first, first + count))
+    return lines
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     tests = listed_tests()
     pool = {"control": [], "datapath": []}
     found = {}
+    if args.changed_since:
+        command = ["git", "rev-parse", "--verify", f"{args.changed_since}^{{commit}}"]
+        subprocess.run(command, cwd=ROOT, capture_output=True, check=True)
     for path, text in sources().items():
+        changed = changed_lines(args.changed_since, path) if args.changed_since else None
         for number, line, kind, region in candidates(path, text):
+            if changed is not None and number not in changed:
+                continue
             if (path, str(number)) not in taken and mutate(line, region, random.Random(0)):
                 pool[kind].append(f"{path}:{number}")
                 found[f"{path}:{number}"] = (line, kind, region)
@@ -571,7 +588,10 @@ def draw(args):
     head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True, text=True)
     first = number - len(picked) + 1
     note = f"# Draw with seed {args.seed} at commit {head.stdout.strip() or 'unknown'}: "
-    write_table(rows, note + f"m{first:02d} to m{number:02d}." if picked else None)
+    note += f"m{first:02d} to m{number:02d}."
+    if args.changed_since:
+        note += f" Only lines changed since {args.changed_since} were drawn."
+    write_table(rows, note if picked else None)
     print(f"{len(picked)} rows added to {TABLE.relative_to(ROOT)} (seed {args.seed})")
     return 0
 
@@ -752,6 +772,8 @@ def main():
     drawing = commands.add_parser("draw", help="add rows to the table")
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--seed", type=int, required=True)
+    drawing.add_argument("--changed-since", metavar="COMMIT",
+                         help="draw only lines that git diff shows as changed since COMMIT")
     running = commands.add_parser("run", help="run the rows of some units or ids")
     running.add_argument("--units", help="comma-separated units, as in the table's unit column")
     running.add_argument("--only", metavar="ID", help="comma-separated row ids")
