@@ -94,7 +94,7 @@ module gz_trace_intake
     end
   end
 
-  assign evt_pop_o = take_evt;
+  assign evt_pop_o   = take_evt;
   assign swp_ready_o = take_swp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
