@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Prove a mutant row equivalent to the RTL, with the row's own eqy or SymbiYosys set-up in dv/mutants/ID/
-(dv/lat/mutants/ID/ for gz_lat's table)."""
+"""Prove a mutant row equivalent to the RTL, with the row's own eqy, Yosys or SymbiYosys set-ups in
+dv/mutants/ID/ (dv/lat/mutants/ID/ for gz_lat's table); a row with more than one must pass them all."""
 
 import argparse
 import re
@@ -77,40 +77,45 @@ def main():
     places = {"root": ROOT, "here": HERE / args.row, "gate": folder / "gate.sv"}
     eqy = HERE / args.row / f"{args.row}.eqy"
     script = HERE / args.row / f"{args.row}.ys"
+    sby = HERE / args.row / f"{args.row}.sby"
+    commands = []
     if eqy.exists():
         (folder / eqy.name).write_text(eqy.read_text().format(**places))
-        command = ["eqy", "-f", "-j", str(args.jobs), eqy.name]
-    elif script.exists():
+        commands.append(["eqy", "-f", "-j", str(args.jobs), eqy.name])
+    if script.exists():
         (folder / script.name).write_text(script.read_text().format(**places))
-        command = ["yosys", "-q", "-l", "yosys.log", script.name]
-    else:
+        commands.append(["yosys", "-q", "-l", "yosys.log", script.name])
+    if sby.exists() or not commands:
         (folder / f"{args.row}.sby").write_text(sby_file(args.row, folder))
-        command = ["sby", "-f", f"{args.row}.sby"]
+        commands.append(["sby", "-f", f"{args.row}.sby"])
 
-    # A time-out, an error, a failed partition or an unknown result is no proof.
-    try:
-        result = subprocess.run(
-            command, cwd=folder, capture_output=True, text=True, timeout=args.timeout
-        )
-    except subprocess.TimeoutExpired:
-        print(f"{args.row}: no proof, wall-clock limit of {args.timeout} s")
-        return 1
-    log = folder / f"{command[0]}.out"
-    log.write_text(result.stdout + result.stderr)
-    if command[0] == "eqy":
-        passed = result.returncode == 0 and "DONE (PASS" in result.stdout
-        verdict = "PASS" if passed else "FAIL or ERROR"
-    elif command[0] == "yosys":
-        text = (folder / "yosys.log").read_text() if (folder / "yosys.log").exists() else ""
-        passed = result.returncode == 0 and "Equivalence successfully proven!" in text
-        verdict = "PASS" if passed else "FAIL or ERROR"
-    else:
-        status = folder / args.row / "status"
-        verdict = status.read_text().split()[0] if status.exists() else "ERROR"
-        passed = result.returncode == 0 and verdict == "PASS"
-    print(f"{args.row}: {verdict} (log in {log})")
-    return 0 if passed else 1
-
+    # A row may hold more than one proof; every one must pass. A time-out, an error, a failed
+    # partition or an unknown result is no proof.
+    passed_all = True
+    for command in commands:
+        try:
+            result = subprocess.run(
+                command, cwd=folder, capture_output=True, text=True, timeout=args.timeout
+            )
+        except subprocess.TimeoutExpired:
+            print(f"{args.row}: no proof, {command[0]} hit the wall-clock limit of {args.timeout} s")
+            return 1
+        log = folder / f"{command[0]}.out"
+        log.write_text(result.stdout + result.stderr)
+        if command[0] == "eqy":
+            passed = result.returncode == 0 and "DONE (PASS" in result.stdout
+            verdict = "PASS" if passed else "FAIL or ERROR"
+        elif command[0] == "yosys":
+            text = (folder / "yosys.log").read_text() if (folder / "yosys.log").exists() else ""
+            passed = result.returncode == 0 and "Equivalence successfully proven!" in text
+            verdict = "PASS" if passed else "FAIL or ERROR"
+        else:
+            status = folder / args.row / "status"
+            verdict = status.read_text().split()[0] if status.exists() else "ERROR"
+            passed = result.returncode == 0 and verdict == "PASS"
+        print(f"{args.row}: {verdict} (log in {log})")
+        passed_all &= passed
+    return 0 if passed_all else 1
 
 if __name__ == "__main__":
     sys.exit(main())
