@@ -20,6 +20,7 @@ interface gz_bus_if (
   logic   [  3:0] bid;
   logic   [  1:0] bresp;
   logic           bvalid;
+  logic           rec_ready;
 
   // DRIVEN BY THE BLOCK
   logic           pready;
@@ -42,6 +43,8 @@ interface gz_bus_if (
   logic           wlast;
   logic           wvalid;
   logic           bready;
+  logic           rec_valid;
+  logic   [127:0] rec_data;
 
   // VALUES SAMPLED AT EACH RISING EDGE
   // These flops see the values held before the edge, exactly as the block
@@ -80,6 +83,9 @@ interface gz_bus_if (
   logic   [ 15:0] s_wstrb;
   logic           s_wlast;
   logic           s_bvalid;
+  logic           s_rec_valid;
+  logic           s_rec_ready;
+  logic   [127:0] s_rec_data;
   longint         edges;  // rising edges since time zero
 
   initial edges = 0;
@@ -119,6 +125,9 @@ interface gz_bus_if (
     s_wstrb     <= wstrb;
     s_wlast     <= wlast;
     s_bvalid    <= bvalid;
+    s_rec_valid <= rec_valid;
+    s_rec_ready <= rec_ready;
+    s_rec_data  <= rec_data;
     edges       <= edges + 1;
   end
 endinterface

@@ -485,6 +485,121 @@ package gz_env_pkg;
     endtask
   endclass
 
+  // RECORD STREAM SINK
+  typedef struct {
+    longint at_edge;
+    bit [127:0] record;
+  } gz_stream_beat_t;
+
+  // Drives rec_ready_i, high on every cycle unless the test sets ready_pct, stalls or hold.
+  // Every edge it checks the handshake rules and keeps the records taken.
+  class gz_stream_sink extends gz_agent;
+    int ready_pct = 100;  // chance of ready in a cycle outside a stall
+    int stall_pct;  // chance per cycle that a stall starts
+    int stall_min = 1;
+    int stall_max = 8;
+    bit hold;  // ready low until cleared
+    int stall;
+
+    gz_stream_beat_t beats[$];
+    longint presented;  // edges with a record presented
+    longint stall_cycles;  // cycles with a record presented and ready low
+    int longest_stall;
+    int stall_run;
+    bit pending_q;  // rec_valid_o without rec_ready_i at the previous edge
+    bit [127:0] data_q;
+
+    function new(virtual gz_bus_if vif);
+      super.new(vif);
+    endfunction
+
+    function void init();
+      vif.rec_ready = 1'b1;
+    endfunction
+
+    // Long backpressure: ready a given share of cycles, with stalls of min to max cycles
+    function void set_backpressure(int ready_share, int stall_share, int min_cycles,
+                                   int max_cycles);
+      ready_pct = ready_share;
+      stall_pct = stall_share;
+      stall_min = min_cycles;
+      stall_max = max_cycles;
+    endfunction
+
+    function void always_ready();
+      set_backpressure(100, 0, 1, 8);
+      hold  = 1'b0;
+      stall = 0;
+    endfunction
+
+    task run();
+      fork
+        forever begin
+          sample_point();
+          observe();
+        end
+        forever begin
+          drive_point();
+          drive();
+        end
+      join
+    endtask
+
+    function void drive();
+      if (stall != 0) stall--;
+      else if (stall_pct != 0 && $urandom_range(99) < stall_pct)
+        stall = $urandom_range(stall_max, stall_min);
+      vif.rec_ready = !hold && stall == 0 && (ready_pct >= 100 || $urandom_range(99) < ready_pct);
+    endfunction
+
+    // Values held before this edge
+    function void observe();
+      bit valid;
+      bit ready;
+      gz_stream_beat_t beat;
+      valid = vif.s_rec_valid === 1'b1;
+      ready = vif.s_rec_ready === 1'b1;
+
+      // in reset; the monitor checks that rec_valid_o is low
+      if (vif.s_rst_n !== 1'b1 || !vif.rst_n) begin
+        pending_q = 1'b0;
+        stall_run = 0;
+        return;
+      end
+      if ($isunknown(vif.s_rec_valid))
+        gz_errors::report($sformatf("rec_valid_o unknown after edge %0d", vif.edges));
+      if (valid && $isunknown(vif.s_rec_data))
+        gz_errors::report($sformatf("rec_data_o unknown while presented: %h", vif.s_rec_data));
+
+      // a presented record stays, with the same data, until it is taken
+      if (pending_q && !valid)
+        gz_errors::report($sformatf(
+                          "rec_valid_o fell before rec_ready_i, record %032h", data_q));
+      else if (pending_q && vif.s_rec_data != data_q)
+        gz_errors::report($sformatf(
+                          "rec_data_o changed while waiting for rec_ready_i: %032h, was %032h",
+                          vif.s_rec_data,
+                          data_q
+                          ));
+      pending_q = valid && !ready;
+      data_q = vif.s_rec_data;
+
+      if (valid) presented++;
+      if (valid && !ready) begin
+        stall_cycles++;
+        stall_run++;
+        if (stall_run > longest_stall) longest_stall = stall_run;
+      end else begin
+        stall_run = 0;
+      end
+      if (valid && ready) begin
+        beat.at_edge = vif.edges;
+        beat.record  = vif.s_rec_data;
+        beats.push_back(beat);
+      end
+    endfunction
+  endclass
+
   // HALT
   class gz_halt_driver extends gz_agent;
     function new(virtual gz_bus_if vif);
@@ -598,9 +713,9 @@ package gz_env_pkg;
       if (reset_edges == 0) return;
       if (vif.s_pready !== 1'b0 || vif.s_pslverr !== 1'b0 || vif.s_irq !== 1'b0 ||
           vif.s_trig !== 1'b0 || vif.s_awvalid !== 1'b0 || vif.s_wvalid !== 1'b0 ||
-          vif.s_bready !== 1'b0)
+          vif.s_bready !== 1'b0 || vif.s_rec_valid !== 1'b0)
         gz_errors::report($sformatf(
-                          "%s: pready %b pslverr %b irq %b trig %b awvalid %b wvalid %b bready %b",
+                          "%s: pready %b pslverr %b irq %b trig %b awvalid %b wvalid %b bready %b rec_valid %b",
                           where,
                           vif.s_pready,
                           vif.s_pslverr,
@@ -608,7 +723,8 @@ package gz_env_pkg;
                           vif.s_trig,
                           vif.s_awvalid,
                           vif.s_wvalid,
-                          vif.s_bready
+                          vif.s_bready,
+                          vif.s_rec_valid
                           ));
     endfunction
 
@@ -745,6 +861,7 @@ package gz_env_pkg;
     gz_ack_responder ack;
     gz_halt_driver halt;
     gz_axi_subordinate axi;
+    gz_stream_sink sink;
     gz_monitor mon;
     gz_watchdog watchdog;
 
@@ -758,6 +875,7 @@ package gz_env_pkg;
       ack = new(vif);
       halt = new(vif);
       axi = new(vif);
+      sink = new(vif);
       mon = new(vif, model);
       watchdog = new(vif, max_cycles);
     endfunction
@@ -778,10 +896,12 @@ package gz_env_pkg;
       ack.init();
       halt.init();
       axi.init();
+      sink.init();
       fork
         bus.run();
         ack.run();
         axi.run();
+        sink.run();
         mon.run();
         watchdog.run();
       join_none

@@ -791,6 +791,8 @@ package gz_model_pkg;
     bit [1:0] trace_last_resp;
     bit trace_issue_known;
     bit trace_restart_pending;  // enabled with bursts in flight, offset zero once they respond
+    bit trace_stream;  // destination taken at the last enable, 1 for the record stream
+    bit trace_stream_clean;  // the memory path was seen idle before that stream enable
     bit [31:0] trace_issue_end;  // buffer offset after the last burst issued
     longint trace_aw_edge;
     longint trace_b_edge;
@@ -886,6 +888,8 @@ package gz_model_pkg;
       trace_last_resp = '0;
       trace_issue_known = 1'b1;
       trace_restart_pending = 1'b0;
+      trace_stream = 1'b0;
+      trace_stream_clean = 1'b0;
       trace_issue_end = '0;
       trace_aw_edge = -100;
       trace_b_edge = -100;
@@ -1300,6 +1304,7 @@ package gz_model_pkg;
       value[1] = trace_err;
       value[3:2] = trace_last_resp;
       value[4] = ((64'(trace_issue_end) + 16) % 64'(trace_size)) == 64'(trace_rdptr);
+      if (trace_ctrl[0] && trace_stream) value[4] = 1'b0;
       return value;
     endfunction
 
@@ -1315,6 +1320,11 @@ package gz_model_pkg;
           !trace_aw_waiting && trace_quiet(trace_aw_edge, 4) && trace_quiet(trace_b_edge, 4) &&
           trace_quiet(trace_rdptr_edge, 4) && trace_quiet(trace_enable_edge, 4))
         mask[4] = 1'b1;
+
+      // the stream destination reads full as 0, known once the memory path is done
+      if (trace_ctrl[0] && trace_stream)
+        mask[4] = trace_stream_clean && trace_outstanding == 0 && !trace_aw_waiting &&
+            trace_quiet(trace_enable_edge, 4);
       return mask;
     endfunction
 
@@ -1408,9 +1418,16 @@ package gz_model_pkg;
         RegPreCountLo: pre_count[31:0] = merged;
         RegPreCountHi: pre_count[47:32] = merged[15:0];
         RegTraceCtrl: begin
+          // the destination is taken at the enable only; a later dest write just reads back
           if (merged[0] && !trace_ctrl[0]) begin
-            // the buffer starts over once every burst in flight has responded
             trace_enable_edge = longint'(edge_count);
+            trace_stream = merged[1];
+            trace_stream_clean = merged[1] && (!trace_ever_enabled || trace_idle_noted) &&
+                trace_outstanding == 0 && !trace_aw_waiting;
+          end
+
+          // a memory enable starts the buffer over once every burst in flight has responded
+          if (merged[0] && !trace_ctrl[0] && !merged[1]) begin
             trace_restart_pending = trace_outstanding != 0 || trace_aw_waiting;
             trace_issue_known = !trace_restart_pending;
             trace_issue_end = '0;
@@ -1419,7 +1436,7 @@ package gz_model_pkg;
             trace_ever_enabled = 1'b1;
             trace_idle_noted   = 1'b0;
           end
-          trace_ctrl = merged & 32'h1;
+          trace_ctrl = merged & 32'h3;
         end
         RegTraceBaseLo: trace_base[31:0] = merged & 32'hFFFF_FFF0;
         RegTraceBaseHi: trace_base[47:32] = merged[15:0];

@@ -62,6 +62,9 @@ module tb_top;
       .m_axi_bresp_i  (bus.bresp),
       .m_axi_bvalid_i (bus.bvalid),
       .m_axi_bready_o (bus.bready),
+      .rec_valid_o    (bus.rec_valid),
+      .rec_ready_i    (bus.rec_ready),
+      .rec_data_o     (bus.rec_data),
       .trig_o         (bus.trig),
       .trig_ack_i     (bus.trig_ack),
       .halt_i         (bus.halt)

@@ -8,6 +8,7 @@ class gz_test extends gz_fields;
   int last_table = -1;
   int tbl_latency_max;
   int arms;
+  bit stream_used;  // the test enables the writer for the record stream
 
   function new(string name, virtual gz_bus_if vif, longint default_cycles);
     longint max_cycles;
@@ -260,6 +261,9 @@ class gz_test extends gz_fields;
   endtask
 
   task finish();
+    if (!stream_used && env.sink.presented != 0)
+      error($sformatf("rec_valid_o high on %0d edges, %0d beats, with the destination memory",
+                      env.sink.presented, env.sink.beats.size()));
     sb.check_invariants();
     sb.report();
     $display("APB: %0d transfers, at most %0d wait states", env.apb.transfers,
