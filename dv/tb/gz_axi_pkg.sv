@@ -45,6 +45,7 @@ package gz_axi_pkg;
     bit reorder = 1'b1;  // answer across IDs in random order
     bit late_apply;  // land a burst's data when its response is sent
     bit hold_all;  // keep back every new response until released
+    int aw_accept_limit = -1;  // awready stays low once this many AWs are taken, -1 for none
 
     // error injection
     int error_pct;  // chance that a burst without a forced response fails
@@ -131,6 +132,7 @@ package gz_axi_pkg;
       slot_writer.delete();
       writer_enabled = 1'b0;
       forced_resp.delete();
+      aw_accept_limit = -1;
     endfunction
 
     // MEMORY
@@ -442,7 +444,7 @@ package gz_axi_pkg;
       if (w_stall != 0) w_stall--;
       else if (w_stall_pct != 0 && $urandom_range(99) < w_stall_pct)
         w_stall = $urandom_range(stall_max, 1);
-      vif.awready = aw_stall == 0;
+      vif.awready = aw_stall == 0 && (aw_accept_limit < 0 || bursts.size() < aw_accept_limit);
       vif.wready  = w_stall == 0;
       if (aw_stall != 0) aw_stall_cycles++;
       if (w_stall != 0) w_stall_cycles++;

@@ -714,3 +714,210 @@ class gz_test_trace_rules extends gz_test_trace_base;
     finish_trace();
   endtask
 endclass
+
+// ERROR RESPONSE AND THE NEXT BURST
+// The writer stops new bursts at the edge that takes an error response. Most trials take the
+// error with four bursts out and the next one ready, alone or a few edges after an OKAY that
+// frees a slot. The last takes it while an AW waits for awready: that burst was issued before
+// the stop, so it stays presented and fails.
+class gz_test_trace_err_stop extends gz_test_trace_base;
+  localparam int Limit = 4000;
+  localparam int Held = 4;
+
+  function new(virtual gz_bus_if vif);
+    super.new("trace_err_stop", vif, 1_000_000);
+  endfunction
+
+  task wait_complete(int count);
+    int waited;
+    waited = 0;
+    while (axi.bursts.size() < count || axi.bursts[count-1].last_edge < 0) begin
+      cycles(1);
+      if (++waited > Limit) begin
+        error($sformatf("%0d bursts with their data not seen", count));
+        break;
+      end
+    end
+  endtask
+
+  task wait_new_error(int errors_before);
+    int waited;
+    waited = 0;
+    while (axi.first_failed.size() <= errors_before) begin
+      cycles(1);
+      if (++waited > Limit) begin
+        error("error response not taken by the writer");
+        break;
+      end
+    end
+  endtask
+
+  // Writing resumes at the first failed burst once the old bursts have answered and the
+  // error is cleared
+  task finish_trial(string what, int bursts_at_stop);
+    int waited;
+    int first;
+    axi.hold_all = 1'b0;
+    axi.release_all();
+    waited = 0;
+    while (!axi.old_done() && waited++ < Limit) cycles(1);
+    cycles(20);
+    if (axi.bursts.size() != bursts_at_stop)
+      error($sformatf("%s: %0d bursts issued while the error was set", what,
+                      axi.bursts.size() - bursts_at_stop));
+    clear_error();
+    first = axi.first_failed[axi.first_failed.size()-1];
+    waited = 0;
+    while (axi.bursts.size() <= bursts_at_stop && waited++ < Limit) begin
+      drain();
+      cycles(4);
+    end
+    if (axi.bursts.size() <= bursts_at_stop) error($sformatf("%s: no burst after the clear", what));
+    else if (axi.bursts[bursts_at_stop].addr != axi.bursts[first].addr)
+      error($sformatf("%s: restart at 0x%012h, expected 0x%012h", what,
+                      axi.bursts[bursts_at_stop].addr, axi.bursts[first].addr));
+  endtask
+
+  // Four bursts held and the next one ready. With gap below zero the oldest fails alone;
+  // otherwise the oldest answers OKAY and the one after it fails gap edges later, so the slot
+  // freed by the OKAY meets the error at the issue of the next burst.
+  task ready_burst_trial(int gap);
+    int first;
+    int failed;
+    int bursts_at_stop;
+    int errors_before;
+    first = axi.bursts.size();
+    errors_before = axi.first_failed.size();
+    axi.hold_all = 1'b1;
+    wait_complete(first + Held);
+    cycles(24);  // records for the next burst have waited 8 cycles
+    bursts_at_stop = axi.bursts.size();
+    if (bursts_at_stop != first + Held)
+      error($sformatf("%0d bursts outstanding, expected %0d", bursts_at_stop - first, Held));
+    failed = gap < 0 ? first : first + 1;
+    axi.forced_resp[failed] = ($urandom_range(1) != 0) ? 2'b10 : 2'b11;
+    if (gap == 0) begin
+      axi.reorder = 1'b0;
+      axi.release_seq(first);
+      axi.release_seq(failed);
+    end else begin
+      axi.release_seq(first);
+      if (gap > 0) begin
+        while (axi.bursts[first].b_edge < 0) cycles(1);
+        if (gap > 1) cycles(gap - 1);
+        axi.release_seq(failed);
+      end
+    end
+    wait_new_error(errors_before);
+    axi.reorder = 1'b1;
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b1);
+    bursts_at_stop = axi.old_limit;
+    cycles(100);
+    if (axi.bursts.size() != bursts_at_stop)
+      error($sformatf("burst issued after the error response of burst %0d", failed));
+    figure($sformatf("%s: error response of burst %0d at edge %0d, %0d bursts out",
+                     gap < 0 ? "error alone" : $sformatf("OKAY then error %0d edges later",
+                     axi.bursts[failed].b_edge - axi.bursts[first].b_edge), failed,
+                     axi.bursts[failed].b_edge, Held));
+    finish_trial("ready burst", bursts_at_stop);
+  endtask
+
+  task presented_aw_trial();
+    int first;
+    int waited;
+    int bursts_at_stop;
+    int errors_before;
+    longint presented_edge;
+    first = axi.bursts.size();
+    errors_before = axi.first_failed.size();
+    axi.hold_all = 1'b1;
+    axi.aw_accept_limit = first + 2;
+    wait_complete(first + 2);
+    waited = 0;
+    while (vif.awvalid !== 1'b1 && waited++ < Limit) cycles(1);
+    if (vif.awvalid !== 1'b1) begin
+      error("no AW presented behind the two held bursts");
+      axi.aw_accept_limit = -1;
+      return;
+    end
+    presented_edge = vif.edges;
+    cycles(4);
+    axi.forced_resp[first] = ($urandom_range(1) != 0) ? 2'b10 : 2'b11;
+    axi.release_seq(first);
+    wait_new_error(errors_before);
+    model.note_busy(model.tbl_busy, model.sweep_busy, 1'b1);
+    if (axi.old_limit != first + 3)
+      error($sformatf("the AW behind burst %0d was not waiting at the error response", first + 1));
+    cycles(40);
+    if (vif.awvalid !== 1'b1) error("the AW presented at the error response was withdrawn");
+    axi.aw_accept_limit = -1;
+    wait_complete(first + 3);
+    bursts_at_stop = first + 3;
+    cycles(60);
+    if (axi.bursts.size() != bursts_at_stop)
+      error($sformatf("burst issued after the presented one, with the error set"));
+    figure($sformatf("error response of burst %0d at edge %0d with burst %0d presented from edge %0d, accepted at edge %0d",
+                     first, axi.bursts[first].b_edge, first + 2, presented_edge,
+                     axi.bursts.size() > first + 2 ? axi.bursts[first+2].aw_edge : -1));
+    finish_trial("presented AW", bursts_at_stop);
+  endtask
+
+  virtual task body();
+    gz_stim_random fresh;
+    gz_stim_random pool;
+    gz_stim_proto proto;
+    bit [127:0] records[$];
+    bit [31:0] lost;
+    bit [31:0] drops;
+    int skipped;
+    bit done;
+
+    configure();
+    axi.b_delay_max = 4;
+    enable_writer(48'h0000_5000_0100, 32'h8000);
+    env.bus.gap_pct = 0;
+    fresh = new();
+    pool = new(60);
+    proto = new(8'h44);
+    arm();
+    push_stim(fresh, 200);
+    push_stim(pool, 3000);
+    push_stim(proto, 1000);
+    done = 1'b0;
+    fork
+      begin
+        run_samples();
+        done = 1'b1;
+      end
+    join_none
+
+    ready_burst_trial(-1);
+    ready_burst_trial(0);
+    for (int gap = 2; gap <= 4; gap++) ready_burst_trial(gap);
+    presented_aw_trial();
+    while (!done) begin
+      drain();
+      cycles(20);
+    end
+    disarm();
+    wait_trace_idle();
+    read(RegTraceLost, lost);
+    if (lost != 32'(lost_beats()))
+      error($sformatf("TRACE_LOST %0d, expected %0d records of the failed bursts", lost,
+                      lost_beats()));
+
+    // every record taken once, in data beat order
+    foreach (axi.bursts[seq])
+      foreach (axi.bursts[seq].data[b])
+        if (axi.bursts[seq].data[b][127:124] == 4'(TypeEvent)) records.push_back(axi.bursts[seq].data[b]);
+    skipped = tracer.match_events(records, 1'b1, "data beats");
+    read_drops(drops);
+    if (skipped + tracer.pending_events() != int'(drops))
+      error($sformatf("%0d expected records not in the data beats, EVT_DROPS %0d",
+                      skipped + tracer.pending_events(), drops));
+    tracer.flush_events();
+    figure($sformatf("TRACE_LOST %0d, %0d records in data beats, %0d dropped", lost,
+                     records.size(), drops));
+    finish_trace();
+  endtask
+endclass

@@ -201,6 +201,10 @@ package gz_tests_pkg;
           gz_test_trace_order test = new(vif, "trace_err_disabled", "disabled");
           return test;
         end
+        "trace_err_stop": begin
+          gz_test_trace_err_stop test = new(vif);
+          return test;
+        end
         default: return null;
       endcase
     endfunction
