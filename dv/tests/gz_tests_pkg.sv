@@ -13,6 +13,7 @@ package gz_tests_pkg;
   `include "gz_test_trace_order.sv"
   `include "gz_test_txn.sv"
   `include "gz_test_matcher.sv"
+  `include "gz_test_stream.sv"
 
   class gz_test_factory;
     static function gz_test create(string name, virtual gz_bus_if vif);
@@ -203,6 +204,30 @@ package gz_tests_pkg;
         end
         "trace_err_stop": begin
           gz_test_trace_err_stop test = new(vif);
+          return test;
+        end
+        "stream_random": begin
+          gz_test_stream_random test = new(vif);
+          return test;
+        end
+        "stream_throughput": begin
+          gz_test_stream_throughput test = new(vif);
+          return test;
+        end
+        "stream_dest": begin
+          gz_test_stream_dest test = new(vif);
+          return test;
+        end
+        "stream_switch": begin
+          gz_test_stream_switch test = new(vif);
+          return test;
+        end
+        "stream_reset": begin
+          gz_test_stream_reset test = new(vif);
+          return test;
+        end
+        "stream_drops": begin
+          gz_test_stream_drops test = new(vif);
           return test;
         end
         default: return null;
