@@ -34,6 +34,7 @@ The scoreboard compares, against the model:
   one cycle before the access phase);
 - ``pslverr_o`` of every write, including ``TRACE_BASE`` and ``TRACE_SIZE``
   written while a burst is in flight after a disable;
+- every record on the record stream, as described under Record stream tests;
 - the invariants: outgoing counts of every state sum to its exits, all
   transition counts plus the overflow counter equal the samples taken minus
   one for each arm, exactly one new-transition record per sample insertion
@@ -150,12 +151,81 @@ Transaction, trace and sweep tests
      - an error response from 6 edges before to 3 edges after a
        ``TRACE_ERR_CLR`` write; a response after the write edge keeps the
        error
+   * - ``top_trace_err_stop_s*``
+     - an error response with four bursts out and the next one ready, alone
+       and 1 to 4 edges after an OKAY that frees a slot, and one taken while
+       an AW waits for ``awready``: no new AW after the error edge, the
+       waiting AW stays and fails, ``TRACE_LOST`` and the rewind exact
    * - ``top_sweep_states``, ``top_sweep_trans``, ``top_sweep_live``,
        ``top_sweep_cancel``
      - every table swept in full, sweeps while monitoring (R10, C2), cancel
    * - ``top_reset_axi``
      - reset in mid-burst and mid-sweep with errors under backpressure, then
        an access on every port in the first cycle after reset (R8)
+
+Record stream tests
+-------------------
+
+The sink drives ``rec_ready_i``, high on every cycle unless a test sets a
+ready share and stalls, and checks the handshake at every edge: no record in
+reset, a presented record held with the same data until its beat, no unknown
+value. Tests that never enable the stream fail if ``rec_valid_o`` ever rises.
+
+The stream checker takes the beats of one enable and compares them with the
+model. Event records must come in the model's order, with the records
+skipped over counted in ``EVT_DROPS``, and matcher records in theirs. Sweep
+records go to the sweep comparison of the test, exact after DISARM and, for
+a sweep while ARMED, between the model taken before the sweep and after it.
+The checker bounds the edge at which the writer took each record from the
+beats (at most three held, a take presented two edges later at the
+earliest, one take an edge) and, for an event record, from the edge that
+wrote it into the FIFO. With these bounds it checks the alternation wherever
+they decide it, that a record was dropped only when the FIFO could be full
+and kept only when it could have room, and that no record left before it
+could have been taken. While the writer is enabled for the stream, AW and W
+must stay low and ``TRACE_WRPTR``, ``TRACE_RDPTR``, ``TRACE_LOST``, the
+watermark interrupt and ``TRACE_STATUS.full`` must not change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_stream_random_s*``
+     - random configuration, ready share and stalls of 20 to 400 cycles, a
+       sweep started while ARMED among the event records, then the other
+       table swept after DISARM on a second enable
+   * - ``top_stream_throughput``
+     - a new state on every sample with ``rec_ready_i`` always high: 900
+       beats on 900 consecutive edges, no drop
+   * - ``top_stream_dest_s*``
+     - ``dest`` written while enabled for memory and for the stream (no
+       effect until the next enable), a switch each way after
+       ``TRACE_STATUS.idle``, and a disable with a record presented: it
+       stays, at most three records follow, and the rest are popped in order
+   * - ``top_stream_switch_s*``
+     - a switch to the stream with four bursts held, one failing: the
+       stream runs while the error is set, the memory path finishes after
+       ``TRACE_ERR_CLR``, and every record is in memory or on the stream in
+       take order
+   * - ``top_stream_reset_s*``
+     - reset with a record presented and more held, an APB write and a
+       sample in the first cycle after reset; the held records never come
+       out and the destination is memory again
+   * - ``top_stream_drops_s*``
+     - stalls of 300 to 1,500 cycles: drops counted, ``IRQ_STATUS.evt_drop``
+       set, every trigger 16 cycles after its sample
+
+Each test fails when it misses its case: no drop under the long stalls, no
+event record inside the live sweep, no record presented at the disable, or
+fewer beats than new states.
+
+The checker cannot tell when the sweep has a record ready. Two event records
+in a row are taken as wrong only when the sweep record of the next index
+follows and the record before it was taken at least 64 edges earlier, a
+bound the specification does not give. Matcher records have no write edge,
+so the drop check is skipped in a segment that holds one, and after an
+enable with records already in the FIFO.
 
 Unit tests
 ----------
