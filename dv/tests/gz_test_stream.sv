@@ -275,7 +275,8 @@ endclass
 
 // DESTINATION
 // dest written while enabled for memory and for the stream, a switch each way after
-// TRACE_STATUS.idle, and the writer disabled with a record presented.
+// TRACE_STATUS.idle, the writer disabled with a record presented, and a memory enable
+// while the stream still holds records.
 class gz_test_stream_dest extends gz_test_stream_base;
   localparam int HeldSamples = 40;  // records for the stream side and the FIFO, no drop
 
@@ -376,6 +377,50 @@ class gz_test_stream_dest extends gz_test_stream_base;
     streamer.end_quiet();
     enable_writer(48'h0000_2000_0400, 32'h4000);
     memory_run("memory after the stream", fresh, 300);
+
+    // a memory enable while the stream holds records: they leave on the stream, and the
+    // records taken after the enable go to memory
+    enable_stream(1'b1, 1'b1);
+    sink.hold = 1'b1;
+    arm();
+    push_stim(fresh, HeldSamples);
+    run_samples();
+    cycles(40);
+    if (vif.rec_valid !== 1'b1) error("no record presented before the memory enable");
+    held = vif.rec_data;
+    at_disable = sink.beats.size();
+    streamer.end_quiet();
+    write(RegTraceCtrl, 32'd0);
+    write(RegTraceRdptr, 32'd0);
+    write(RegTraceCtrl, CtrlEnable);
+    sw_rdptr = 0;
+    stream.delete();
+    tracer.start_buffer(buffer_base, buffer_size, vif.edges);
+    cycles(100);
+    if (vif.rec_valid !== 1'b1 || vif.rec_data != held)
+      error("the presented record did not stay after the memory enable");
+    if (axi.bursts.size() == bursts_before)
+      error("no burst after the memory enable with records in the FIFO");
+    sink.hold = 1'b0;
+    cycles(50);
+    left = sink.beats.size() - at_disable;
+    if (left < 1 || left > StreamHeld)
+      error($sformatf("%0d records left on the stream after the memory enable, 1 to %0d expected",
+                      left, StreamHeld));
+    disarm();
+    wait_trace_idle();
+    if (sink.beats.size() != at_disable + left)
+      error($sformatf("%0d records on the stream after the memory enable",
+                      sink.beats.size() - at_disable));
+    void'(streamer.end_segment());
+    begin
+      bit [31:0] drops;
+      read_drops(drops);
+      account_events(stream, 0, drops - drops_before, "memory enabled with records held on the stream");
+      drops_before = drops;
+    end
+    figure($sformatf("records held on the stream at the memory enable %0d, written to memory %0d",
+                     left, stream.size()));
     finish_stream();
   endtask
 endclass
