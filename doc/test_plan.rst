@@ -202,7 +202,9 @@ watermark interrupt and ``TRACE_STATUS.full`` must not change.
      - ``dest`` written while enabled for memory and for the stream (no
        effect until the next enable), a switch each way after
        ``TRACE_STATUS.idle``, and a disable with a record presented: it
-       stays, at most three records follow, and the rest are popped in order
+       stays, at most three records follow, and the rest are popped in
+       order; then a memory enable while the stream holds records, which
+       leave on the stream ahead of the records written to memory
    * - ``top_stream_switch_s*``
      - a switch to the stream with four bursts held, one failing: the
        stream runs while the error is set, the memory path finishes after
