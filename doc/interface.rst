@@ -1059,9 +1059,13 @@ restart.
 Bursts use the IDs 0 to 3 in turn, so responses may return out of order.
 A burst is issued once 8 records wait, or the oldest waiting record has
 waited 8 cycles, or the burst reaches a 4 KB boundary, the buffer end or the
-free space. No burst is issued in the cycle in which a ``TRACE_RDPTR`` write
-takes effect or in the cycle after it, because the free space is worked out a
-cycle ahead of the issue.
+free space. A burst is decided in one cycle and its AW is presented from the
+next. No burst is decided in the two cycles that follow the edge completing a
+``TRACE_RDPTR`` write, because the free space is worked out a cycle ahead of
+the decision, so ``m_axi_awvalid_o`` does not rise for a new burst in the
+second or third cycle after that edge. An AW that rises in the first cycle
+after it was decided from the old read pointer, which can only understate
+the free space.
 
 A memory enable starts the buffer over once every burst in flight has
 responded. Until then ``TRACE_WRPTR`` keeps its value. Then the next record

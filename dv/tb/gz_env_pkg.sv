@@ -682,9 +682,9 @@ package gz_env_pkg;
                           ));
     endfunction
 
-    // No AW may start in the cycle in which a TRACE_RDPTR write takes effect, which begins
-    // at the write edge, nor in the cycle after it. An AW seen first at edge e was driven
-    // in the cycle before e.
+    // No new AW may rise in the second or third cycle after the edge of a TRACE_RDPTR
+    // write; one in the first cycle was decided before the write. An AW seen first at
+    // edge e was driven in the cycle before e.
     function void check_aw_after_rdptr(longint at_edge);
       bit start;
       start = vif.s_awvalid === 1'b1 && !aw_waiting;
@@ -697,7 +697,7 @@ package gz_env_pkg;
         distance = at_edge - 1 - rdptr_write_edges[i];
         if (distance < 0) continue;
         if (distance < longint'(aw_after_rdptr_min)) aw_after_rdptr_min = int'(distance);
-        if (distance <= 1)
+        if (distance == 1 || distance == 2)
           gz_errors::report($sformatf(
                             "AW to 0x%012h driven %0d cycles after the TRACE_RDPTR write at edge %0d",
                             vif.s_awaddr,
