@@ -65,8 +65,15 @@ include tools/tools.mk
 .PHONY: lat-lint lat-test lat-elab lat-synth lat-pnr lat-mutants lat-model lat-coverage lat-formal
 .PHONY: funnel-lint funnel-test funnel-elab funnel-synth funnel-mutants
 
-ci: lint test elab coverage formal mutants lat-lint lat-test lat-elab lat-coverage lat-mutants lat-formal \
+# The three blocks' checks run side by side, each target with its own build
+# folder and its output kept together.
+CI_JOBS ?= 3
+CI_TARGETS := lint test elab coverage formal mutants \
+  lat-lint lat-test lat-elab lat-coverage lat-mutants lat-formal \
   funnel-lint funnel-test funnel-elab funnel-mutants
+
+ci:
+	$(MAKE) -j$(CI_JOBS) --output-sync=target $(CI_TARGETS)
 
 # LINT
 lint: lint-verilator lint-slang
