@@ -1,14 +1,22 @@
-// System testbench of one trace funnel fed by gz_lat monitors on a shared clock and reset.
+// System testbench of one trace funnel fed by gz_ela and gz_lat monitors on a shared clock and reset.
 module tb_fun_sys;
   import gz_lat_regmap_pkg::TbIdW;
   import gz_lat_regmap_pkg::TbAddrW;
   import gz_lat_regmap_pkg::TbSlots;
   import fun_sys_lat_pkg::*;
+  import fun_sys_ela_pkg::*;
   import fun_sys_mon_pkg::*;
 
   localparam int HalfPeriod = 5;
   localparam int Inputs = 3;
   localparam int Entries = 1024;
+
+  // tb_fun_sys.f defines GZ_SIG_BITS for gz_ela's narrow build.
+`ifdef GZ_SIG_BITS
+  localparam int unsigned ElaSigBits = `GZ_SIG_BITS;
+`else
+  localparam int unsigned ElaSigBits = 44;
+`endif
 
   logic clk;
   longint max_cycles;
@@ -17,6 +25,7 @@ module tb_fun_sys;
   always #(HalfPeriod) clk = ~clk;
 
   fun_port_if fun_bus (.clk(clk));
+  gz_bus_if ela_bus (.clk(clk));
   gz_lat_if lat1_bus (.clk(clk));
   gz_lat_if lat2_bus (.clk(clk));
 
@@ -31,9 +40,71 @@ module tb_fun_sys;
   assign rst_n = fun_bus.rst_n;
 
   // INPUT 0
-  assign src_valid[0] = 1'b0;
-  assign src_data[0] = '0;
-  assign mon_trig[0] = 1'b0;
+  gz_ela #(
+      .SigBits(ElaSigBits)
+  ) ela (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .dbg_data_i     (ela_bus.dbg_data),
+      .dbg_valid_i    (ela_bus.dbg_valid),
+      .psel_i         (ela_bus.psel),
+      .penable_i      (ela_bus.penable),
+      .pwrite_i       (ela_bus.pwrite),
+      .paddr_i        (ela_bus.paddr),
+      .pwdata_i       (ela_bus.pwdata),
+      .pstrb_i        (ela_bus.pstrb),
+      .pprot_i        (ela_bus.pprot),
+      .pready_o       (ela_bus.pready),
+      .prdata_o       (ela_bus.prdata),
+      .pslverr_o      (ela_bus.pslverr),
+      .irq_o          (ela_bus.irq),
+      .m_axi_awid_o   (ela_bus.awid),
+      .m_axi_awaddr_o (ela_bus.awaddr),
+      .m_axi_awlen_o  (ela_bus.awlen),
+      .m_axi_awsize_o (ela_bus.awsize),
+      .m_axi_awburst_o(ela_bus.awburst),
+      .m_axi_awlock_o (ela_bus.awlock),
+      .m_axi_awcache_o(ela_bus.awcache),
+      .m_axi_awprot_o (ela_bus.awprot),
+      .m_axi_awqos_o  (ela_bus.awqos),
+      .m_axi_awvalid_o(ela_bus.awvalid),
+      .m_axi_awready_i(ela_bus.awready),
+      .m_axi_wdata_o  (ela_bus.wdata),
+      .m_axi_wstrb_o  (ela_bus.wstrb),
+      .m_axi_wlast_o  (ela_bus.wlast),
+      .m_axi_wvalid_o (ela_bus.wvalid),
+      .m_axi_wready_i (ela_bus.wready),
+      .m_axi_bid_i    (ela_bus.bid),
+      .m_axi_bresp_i  (ela_bus.bresp),
+      .m_axi_bvalid_i (ela_bus.bvalid),
+      .m_axi_bready_o (ela_bus.bready),
+      .rec_valid_o    (src_valid[0]),
+      .rec_ready_i    (src_ready[0]),
+      .rec_data_o     (src_data[0]),
+      .trig_o         (mon_trig[0]),
+      .trig_ack_i     (mon_trig_ack[0]),
+      .halt_i         (mon_halt[0])
+  );
+
+  assign ela_bus.rst_n = rst_n;
+  assign ela_bus.rec_valid = src_valid[0];
+  assign ela_bus.rec_ready = src_ready[0];
+  assign ela_bus.rec_data = src_data[0];
+  assign ela_bus.trig = mon_trig[0];
+  assign ela_bus.trig_ack = mon_trig_ack[0];
+  assign ela_bus.halt = mon_halt[0];
+
+  // The trace writer feeds the stream from its first enable, so the memory
+  // path never starts a burst and the AXI inputs can stay constant.
+  assign ela_bus.awready = 1'b1;
+  assign ela_bus.wready = 1'b1;
+  assign ela_bus.bid = '0;
+  assign ela_bus.bresp = '0;
+  assign ela_bus.bvalid = 1'b0;
+
+  a_ela_axi_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    !ela_bus.awvalid && !ela_bus.wvalid)
+    else $error("gz_ela started an AXI burst while its writer fed the stream");
 
   // INPUTS 1 AND 2
   gz_lat #(
@@ -177,7 +248,7 @@ module tb_fun_sys;
 
   // SOURCE RULES
   // A monitor keeps a record presented, unchanged, until the funnel takes it.
-  for (genvar n = 1; n < Inputs; n++) begin : g_src_rules
+  for (genvar n = 0; n < Inputs; n++) begin : g_src_rules
     a_src_hold: assert property (@(posedge clk) disable iff (!rst_n)
       src_valid[n] && !src_ready[n] |=> src_valid[n] && $stable(src_data[n]))
       else $error("input %0d: record withdrawn or changed before the funnel took it", n);
@@ -197,9 +268,13 @@ module tb_fun_sys;
     int seed;
     sys_monitors_test test;
     sys_lat lat;
+    sys_ela ela_monitor;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     fun_bus.rst_n = 1'b1;
     test = new(fun_bus, Inputs, Entries);
+    ela_monitor = new("gz_ela on input 0", 0, ela_bus, fun_bus);
+    ela_monitor.model.txn.set_sig_bits(ElaSigBits);
+    test.add_monitor(ela_monitor);
     lat = new("gz_lat on input 1", 1, lat1_bus);
     test.add_monitor(lat);
     lat = new("gz_lat on input 2", 2, lat2_bus);
