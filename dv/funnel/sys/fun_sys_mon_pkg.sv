@@ -131,6 +131,8 @@ package fun_sys_mon_pkg;
         if (check.halt_pulses[n] != want)
           error($sformatf("mon_halt_o[%0d] high at %0d edges, expected %0d (edge %0d)", n,
                           check.halt_pulses[n].size(), want.size(), s + 5));
+        else if (want.size() != 0)
+          $display("mon_halt_o[%0d] high at edge %0d only", n, check.halt_pulses[n][0]);
       end
       foreach (monitors[i]) monitors[i].check_halted(monitors[i].input_no != fault_input);
       for (int n = 0; n < inputs; n++)

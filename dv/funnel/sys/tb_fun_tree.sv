@@ -294,6 +294,13 @@ module tb_fun_tree;
       error($sformatf("parent: %0d events, expected one from input %0d at edge %0d",
                       parent_check.events.size(), ChildAt, s + 5));
 
+    $display("edges: child trig_o first high %0d, parent mon_halt_o %0d, child halt_i event %0d, child mon_halt_o %0d and %0d",
+             child_check.trig_rises.size() ? child_check.trig_rises[0] : -1,
+             parent_check.halt_pulses[ChildAt].size() ? parent_check.halt_pulses[ChildAt][0] : -1,
+             child_check.events.size() > 1 ? child_check.events[1].sampled : -1,
+             child_check.halt_pulses[0].size() ? child_check.halt_pulses[0][0] : -1,
+             child_check.halt_pulses[0].size() > 1 ? child_check.halt_pulses[0][1] : -1);
+
     // COUNTERS
     events_want = '{0, 0, 0};
     events_want[Leaf] = 1;
