@@ -7,8 +7,10 @@ module tb_fun_tree;
   localparam int ParentInputs = 3;
   localparam int Entries = 1024;
   localparam int Leaf = 2;     // child input driven by the leaf trigger
+  localparam int Leaf2 = 0;    // child input of the second leaf, used by the storm only
   localparam int ChildAt = 1;  // parent input of the child
   localparam int RunCycles = 1000;
+  localparam int StormPostCount = 1000;
 
   logic clk;
   logic rst_n;
@@ -20,6 +22,7 @@ module tb_fun_tree;
   fun_port_if child_bus (.clk(clk));
   fun_port_if parent_bus (.clk(clk));
   fun_trig_if leaf (.clk(clk));
+  fun_trig_if leaf2 (.clk(clk));
   fun_trig_if top (.clk(clk));
 
   // CHILD
@@ -31,8 +34,9 @@ module tb_fun_tree;
   logic child_trig_ack;
   logic child_halt_in;
 
-  assign child_trig_in = ChildInputs'(leaf.trig) << Leaf;
+  assign child_trig_in = (ChildInputs'(leaf.trig) << Leaf) | (ChildInputs'(leaf2.trig) << Leaf2);
   assign leaf.ack = child_ack[Leaf];
+  assign leaf2.ack = child_ack[Leaf2];
 
   gz_funnel #(
       .Inputs (ChildInputs),
@@ -138,6 +142,7 @@ module tb_fun_tree;
   fun_xtrig_check child_check;
   fun_xtrig_check parent_check;
   fun_trig_driver leaf_driver;
+  fun_trig_driver leaf2_driver;
   fun_ack_responder top_ack;
 
   function automatic void error(string msg);
@@ -168,7 +173,112 @@ module tb_fun_tree;
     regs.expect_reg(RegEventsPulse, 32'd0, "EVENTS_PULSE");
     regs.expect_reg(RegTrigMerged, 32'(check.merged), "TRIG_MERGED");
     regs.expect_reg(RegTrigRecLost, 32'd0, "TRIG_REC_LOST");
-    if (check.merged != 0) error($sformatf("%s: %0d merged upward fires", regs.name, check.merged));
+  endtask
+
+  task automatic finish();
+    $display("cycles checked: child %0d, parent %0d; child trig_o rises %0d, parent %0d",
+             child_check.checked_cycles, parent_check.checked_cycles, child_check.trig_rises.size(),
+             parent_check.trig_rises.size());
+    if (fun_log::errors == 0) $display("TEST PASSED");
+    else begin
+      $display("%0d errors", fun_log::errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  endtask
+
+  // Every TRIGGER record of a capture stopped by DISARM against the events
+  // seen at the pins, in order: the first event on a capture channel writes
+  // the capture record, which the merge grants ahead of the queue.
+  task automatic check_trigger_records(fun_regs regs, fun_xtrig_check check, fun_masks masks,
+                                       longint arm_edge, string what);
+    fun_entry_t entries[$];
+    bit wrapped;
+    longint unsigned count;
+    fun_capture cap;
+    int capture_event;
+    regs.read48(RegEntryCountLo, count);
+    regs.read_buffer(entries, wrapped);
+    cap = new(what);
+    cap.split(entries);
+    cap.check_start(check.ts_of(arm_edge), 16'b111, StormPostCount);
+    cap.check_stop(-1, StormPostCount, StopDisarm, wrapped, count);
+    capture_event = -1;
+    foreach (check.events[i])
+      if (capture_event < 0 && (check.events[i].channels & masks.capture) != 0) capture_event = i;
+    if (cap.triggers.size() != check.events.size()) begin
+      error($sformatf("%s: %0d TRIGGER records, %0d events at the pins", what, cap.triggers.size(),
+                      check.events.size()));
+      return;
+    end
+    foreach (check.events[i])
+      cap.check_trigger(cap.triggers[i], check.ts_of(check.events[i].sampled),
+                        check.events[i].channels, check.events[i].source, i == capture_event,
+                        $sformatf("%s event %0d", what, i));
+    $display("%s: %0d TRIGGER records match the events", what, cap.triggers.size());
+  endtask
+
+  // Repeated triggers of two leaves with a slow acknowledge at the top, so
+  // both upward pairs are busy at times and fires merge. The cycle checkers
+  // follow every output; the counters and records are compared with what
+  // they saw.
+  task automatic storm(int leaf_events, fun_masks child_masks, fun_masks parent_masks,
+                       longint child_arm, longint parent_arm);
+    longint last;
+    longint events_want[ChildInputs];
+    top_ack.delay_max = 12;
+    leaf_driver.release_max = 4;
+    leaf2_driver.release_max = 4;
+    last = 0;
+    fork
+      for (int i = 0; i < leaf_events; i++) begin
+        longint s;
+        repeat ($urandom_range(12)) @(posedge clk);
+        leaf_driver.fire(s);
+        if (s > last) last = s;
+      end
+      for (int i = 0; i < leaf_events; i++) begin
+        longint s;
+        repeat ($urandom_range(12)) @(posedge clk);
+        leaf2_driver.fire(s);
+        if (s > last) last = s;
+      end
+    join
+    while (child_bus.edges < last + RunCycles) @(posedge clk);
+    #1;
+    $display("%0d and %0d leaf events; child trig_o rose %0d times, parent %0d; child merged %0d, parent merged %0d; child halt_i events %0d",
+             child_check.events_of[Leaf], child_check.events_of[Leaf2], child_check.trig_rises.size(),
+             parent_check.trig_rises.size(), child_check.merged, parent_check.merged,
+             child_check.events_of[SrcHalt]);
+    if (child_check.events_of[Leaf] != leaf_events || child_check.events_of[Leaf2] != leaf_events)
+      error($sformatf("child: %0d and %0d leaf events at the pins, %0d each driven",
+                      child_check.events_of[Leaf], child_check.events_of[Leaf2], leaf_events));
+    if (parent_check.events_of[ChildAt] != child_check.trig_rises.size())
+      error($sformatf("parent: %0d events of the child, which raised trig_o %0d times",
+                      parent_check.events_of[ChildAt], child_check.trig_rises.size()));
+    if (child_check.events_of[SrcHalt] != parent_check.halt_pulses[ChildAt].size())
+      error($sformatf("child: %0d halt_i events, %0d pulses of the parent's mon_halt_o[%0d]",
+                      child_check.events_of[SrcHalt], parent_check.halt_pulses[ChildAt].size(),
+                      ChildAt));
+
+    events_want = '{0, 0, 0};
+    events_want[Leaf] = child_check.events_of[Leaf];
+    events_want[Leaf2] = child_check.events_of[Leaf2];
+    check_counters(child_regs, child_check, events_want, child_check.events_of[SrcHalt]);
+    events_want = '{0, 0, 0};
+    events_want[ChildAt] = parent_check.events_of[ChildAt];
+    check_counters(parent_regs, parent_check, events_want, 0);
+
+    child_regs.command(CmdDisarm);
+    parent_regs.command(CmdDisarm);
+    cycles_after_disarm();
+    check_trigger_records(child_regs, child_check, child_masks, child_arm, "child capture");
+    check_trigger_records(parent_regs, parent_check, parent_masks, parent_arm, "parent capture");
+  endtask
+
+  task automatic cycles_after_disarm();
+    repeat (8) @(posedge clk);
+    #2;
   endtask
 
   initial begin
@@ -185,8 +295,10 @@ module tb_fun_tree;
     fun_capture parent_cap;
     longint events_want[ChildInputs];
     longint unsigned count;
+    int leaf_events;
 
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("leaf_events=%d", leaf_events)) leaf_events = 1;
     $display("test sys_tree_f5: child input %0d of the parent, leaf trigger on child input %0d",
              ChildAt, Leaf);
 
@@ -195,10 +307,12 @@ module tb_fun_tree;
     child_check = new("child", child_bus, ChildInputs);
     parent_check = new("parent", parent_bus, ParentInputs);
     leaf_driver = new("leaf trigger", leaf);
+    leaf2_driver = new("second leaf trigger", leaf2);
     top_ack = new(top);
     child_regs.apb.init();
     parent_regs.apb.init();
     leaf_driver.init();
+    leaf2_driver.init();
     top_ack.init();
 
     // RESET
@@ -244,12 +358,16 @@ module tb_fun_tree;
     parent_masks.capture = 4'b0001;
     parent_masks.upward = 4'hF;
 
+    if (leaf_events > 1) begin
+      child_masks.chan_in[1][Leaf2] = 1'b1;
+      child_masks.chan_in[3][Leaf2] = 1'b1;
+    end
     child_regs.set_masks(child_masks.chan_in, child_masks.chan_halt, child_masks.capture,
                          child_masks.upward);
-    child_regs.write(RegPostCount, 32'd1);
+    child_regs.write(RegPostCount, leaf_events > 1 ? StormPostCount : 32'd1);
     parent_regs.set_masks(parent_masks.chan_in, parent_masks.chan_halt, parent_masks.capture,
                           parent_masks.upward);
-    parent_regs.write(RegPostCount, 32'd0);
+    parent_regs.write(RegPostCount, leaf_events > 1 ? StormPostCount : 32'd0);
 
     // ARM
     child_regs.command(CmdArm);
@@ -260,6 +378,11 @@ module tb_fun_tree;
     parent_check.arm(parent_masks, parent_arm);
     child_regs.expect_reg(RegStatus, {30'd0, StArmed}, "child STATUS.state", 32'h3);
     parent_regs.expect_reg(RegStatus, {30'd0, StArmed}, "parent STATUS.state", 32'h3);
+
+    if (leaf_events > 1) begin
+      storm(leaf_events, child_masks, parent_masks, child_arm, parent_arm);
+      finish();
+    end
 
     // LEAF TRIGGER
     repeat ($urandom_range(20, 5)) @(posedge clk);
@@ -308,6 +431,9 @@ module tb_fun_tree;
     events_want = '{0, 0, 0};
     events_want[ChildAt] = 1;
     check_counters(parent_regs, parent_check, events_want, 0);
+    if (child_check.merged != 0 || parent_check.merged != 0)
+      error($sformatf("merged upward fires: child %0d, parent %0d, expected none",
+                      child_check.merged, parent_check.merged));
     child_regs.expect_reg(RegIrqStatus,
                           (32'(child_check.channels_fired) << IrqChannel0) |
                           (32'd1 << IrqStopped) | (32'd1 << IrqCapture), "child IRQ_STATUS");
@@ -359,15 +485,6 @@ module tb_fun_tree;
     end
     parent_regs.expect_reg(RegTrigEntry, 32'h8000_0001, "parent TRIG_ENTRY");
 
-    // FINISH
-    $display("cycles checked: child %0d, parent %0d; child trig_o rises %0d, parent %0d",
-             child_check.checked_cycles, parent_check.checked_cycles, child_check.trig_rises.size(),
-             parent_check.trig_rises.size());
-    if (fun_log::errors == 0) $display("TEST PASSED");
-    else begin
-      $display("%0d errors", fun_log::errors);
-      $display("TEST FAILED");
-    end
-    $finish;
+    finish();
   end
 endmodule
