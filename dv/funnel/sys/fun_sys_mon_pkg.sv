@@ -13,6 +13,7 @@ package fun_sys_mon_pkg;
 
     // knobs
     int pre_cycles = 400;     // traffic before the fault
+    bit enable_toggles;       // INPUT_EN bits cleared and set again before the fault
     int post_count = 200;
     int drain_cycles = 1500;  // traffic after the fault, to fill the monitors' FIFOs
 
@@ -32,6 +33,7 @@ package fun_sys_mon_pkg;
       funnel = new("funnel", fvif, inputs, entries);
       check = new("funnel pins", fvif, inputs);
       void'($value$plusargs("pre_cycles=%d", pre_cycles));
+      enable_toggles = $test$plusargs("enable_toggles");
       void'($value$plusargs("post_count=%d", post_count));
       void'($value$plusargs("drain_cycles=%d", drain_cycles));
     endfunction
@@ -105,7 +107,8 @@ package fun_sys_mon_pkg;
       sys_monitor faulty;
       foreach (monitors[i]) if (monitors[i].input_no == fault_input) faulty = monitors[i];
 
-      cycles(pre_cycles);
+      if (enable_toggles) toggle_enables();
+      else cycles(pre_cycles);
       faulty.inject_fault();
       funnel.wait_state(StStopped, 2000, reached);
       if (!reached) error("the capture did not stop after the fault");
@@ -143,6 +146,23 @@ package fun_sys_mon_pkg;
       funnel.expect_reg(RegIrqStatus, (32'd1 << IrqStopped) | (32'd1 << IrqCapture) |
                         (32'd1 << IrqChannel0), "IRQ_STATUS");
       read_capture("first capture", 1'b1);
+    endtask
+
+    // A cleared INPUT_EN bit only stops taking records, so the monitor holds
+    // them back and nothing taken is lost. Every bit is set again before the
+    // fault, because START of the next capture shows the register.
+    task toggle_enables();
+      longint stop_edge;
+      int toggles;
+      stop_edge = fvif.edges + pre_cycles;
+      toggles = 0;
+      while (fvif.edges < stop_edge) begin
+        funnel.write(RegInputEn, 32'($urandom_range((1 << inputs) - 1)));
+        toggles++;
+        cycles($urandom_range(40, 5));
+      end
+      funnel.write(RegInputEn, 32'((1 << inputs) - 1));
+      $display("INPUT_EN written %0d times before the fault", toggles);
     endtask
 
     task read_capture(string what, bit first);
