@@ -39,7 +39,6 @@ module gz_comp_queue
   logic                   abandon_q;
 
   logic [       PtrW-1:0] put_pos;
-  logic [       PtrW-1:0] fix_pos;
   logic [       PtrW-1:0] wr_d;
   logic [EntryCountW-1:0] count_d;
   logic [EntryCountW-1:0] final_count;
@@ -54,7 +53,6 @@ module gz_comp_queue
 
   // TAIL
   assign put_pos = wr_q - PtrW'(put_offset_i);
-  assign fix_pos = wr_q - PtrW'(fix_offset_i) - PtrW'(1);
 
   always_comb begin
     wr_d = wr_q;
@@ -68,11 +66,23 @@ module gz_comp_queue
     else if (rewind_en_i) count_d = count_d - EntryCountW'(rewind_i);
   end
 
+  // Each entry's distance behind the tail comes from wr_q alone, so the late
+  // offsets from the core meet only an equality compare and no subtractor.
+  logic [Depth-1:0][PtrW-1:0] behind;
+  logic [Depth-1:0]           put_hit;
+  logic [Depth-1:0]           fix_hit;
+
+  for (genvar i = 0; i < Depth; i++) begin : g_hit
+    assign behind[i]  = wr_q - PtrW'(i);
+    assign put_hit[i] = put_en_i && (behind[i] == PtrW'(put_offset_i));
+    assign fix_hit[i] = fix_en_i && (behind[i] == PtrW'(fix_offset_i) + PtrW'(1));
+  end
+
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Depth; i++) begin
-      if (put_en_i && (put_pos == PtrW'(i))) begin
+      if (put_hit[i]) begin
         mem_q[i] <= put_entry_i;
-      end else if (fix_en_i && (fix_pos == PtrW'(i))) begin
+      end else if (fix_hit[i]) begin
         mem_q[i].payload <= fix_payload_i;
       end
     end
