@@ -14,6 +14,12 @@ package fun_sys_mon_pkg;
     // knobs
     int pre_cycles = 400;     // traffic before the fault
     bit enable_toggles;       // INPUT_EN bits cleared and set again before the fault
+    bit fifo_mode;            // software pops the buffer while the capture runs
+
+    // FIFO readout
+    fun_entry_t popped[$];
+    bit popping;
+    bit popper_done;
     int post_count = 200;
     int drain_cycles = 1500;  // traffic after the fault, to fill the monitors' FIFOs
 
@@ -34,6 +40,7 @@ package fun_sys_mon_pkg;
       check = new("funnel pins", fvif, inputs);
       void'($value$plusargs("pre_cycles=%d", pre_cycles));
       enable_toggles = $test$plusargs("enable_toggles");
+      fifo_mode = $test$plusargs("fifo");
       void'($value$plusargs("post_count=%d", post_count));
       void'($value$plusargs("drain_cycles=%d", drain_cycles));
     endfunction
@@ -90,7 +97,7 @@ package fun_sys_mon_pkg;
       masks.capture = 4'b0001;
       masks.upward = 4'b0000;
       funnel.set_masks(masks.chan_in, masks.chan_halt, masks.capture, masks.upward);
-      funnel.write(RegCtrl, 32'd0);
+      funnel.write(RegCtrl, 32'(fifo_mode));
       funnel.write(RegPostCount, 32'(post_count));
       foreach (monitors[i]) monitors[i].configure(monitors[i].input_no == fault_input);
 
@@ -107,6 +114,7 @@ package fun_sys_mon_pkg;
       sys_monitor faulty;
       foreach (monitors[i]) if (monitors[i].input_no == fault_input) faulty = monitors[i];
 
+      if (fifo_mode) start_popper();
       if (enable_toggles) toggle_enables();
       else cycles(pre_cycles);
       faulty.inject_fault();
@@ -115,6 +123,7 @@ package fun_sys_mon_pkg;
       cycles(drain_cycles);
       foreach (monitors[i]) monitors[i].traffic(1'b0);
       cycles(40);
+      if (fifo_mode) stop_popper();
 
       // the fault's trigger and the halts it sent
       s = -1;
@@ -143,9 +152,46 @@ package fun_sys_mon_pkg;
       funnel.expect_reg(RegEventsHalt, 32'd0, "EVENTS_HALT");
       funnel.expect_reg(RegTrigMerged, 32'd0, "TRIG_MERGED");
       funnel.expect_reg(RegTrigRecLost, 32'd0, "TRIG_REC_LOST");
+      // WATERMARK stays 0, so in FIFO mode the first entry sets the level bit
       funnel.expect_reg(RegIrqStatus, (32'd1 << IrqStopped) | (32'd1 << IrqCapture) |
-                        (32'd1 << IrqChannel0), "IRQ_STATUS");
+                        (32'(fifo_mode) << IrqLevel) | (32'd1 << IrqChannel0), "IRQ_STATUS");
       read_capture("first capture", 1'b1);
+    endtask
+
+    // FIFO READOUT
+    // One thread pops while the capture runs. A refused fetch means the
+    // buffer is empty for now.
+    task start_popper();
+      popping = 1'b1;
+      popper_done = 1'b0;
+      fork
+        popper();
+      join_none
+    endtask
+
+    task popper();
+      fun_entry_t e;
+      bit refused;
+      while (popping) begin
+        funnel.fetch(e, refused);
+        if (refused) cycles(2);
+        else popped.push_back(e);
+      end
+      popper_done = 1'b1;
+    endtask
+
+    // Stops the thread, then pops what is left.
+    task stop_popper();
+      fun_entry_t e;
+      bit refused;
+      popping = 1'b0;
+      wait (popper_done);
+      forever begin
+        funnel.fetch(e, refused);
+        if (refused) break;
+        popped.push_back(e);
+      end
+      funnel.expect_reg(RegBufLevel, 32'd0, "BUF_LEVEL after the last pop");
     endtask
 
     // A cleared INPUT_EN bit only stops taking records, so the monitor holds
@@ -176,7 +222,11 @@ package fun_sys_mon_pkg;
       arm_edge = arm_edges[arm_edges.size() - 1];
       funnel.read(RegTrigEntry, trig_entry);
       funnel.read48(RegEntryCountLo, count);
-      funnel.read_buffer(list, wrapped);
+      if (fifo_mode) begin
+        list = popped;
+        popped.delete();
+        wrapped = 1'b0;
+      end else funnel.read_buffer(list, wrapped);
       cap = new(what);
       cap.split(list);
       caps.push_back(cap);
@@ -186,14 +236,20 @@ package fun_sys_mon_pkg;
       if (wrapped) begin
         if (cap.start_index >= 0) error($sformatf("%s wrapped and still holds START", what));
       end else begin
-        cap.check_start(check.ts_of(arm_edge), 16'((32'd1 << inputs) - 1), post_count);
+        cap.check_start(check.ts_of(arm_edge), 16'((32'd1 << inputs) - 1), post_count, fifo_mode);
       end
       if (first) begin
         if (!trig_entry[31]) error("TRIG_ENTRY not valid after the capture trigger");
         if (cap.triggers.size() != 1) error($sformatf("%0d TRIGGER records, expected the fault's",
                                                       cap.triggers.size()));
         else cap.check_trigger(cap.triggers[0], check.ts_of(s), 4'b0001, fault_input, 1'b1, what);
-        cap.check_stop(int'(trig_entry[13:0]), post_count, StopPostCount, wrapped, count);
+        if (fifo_mode) begin
+          // entry i of a FIFO capture is written at index i mod Entries
+          if (cap.trig_index % entries != int'(trig_entry[13:0]))
+            error($sformatf("capture record popped as entry %0d, TRIG_ENTRY %0d", cap.trig_index,
+                            trig_entry[13:0]));
+          cap.check_stop(-1, post_count, StopPostCount, wrapped, count);
+        end else cap.check_stop(int'(trig_entry[13:0]), post_count, StopPostCount, wrapped, count);
         foreach (cap.records[n]) foreach (cap.records[n][i])
           if (old_of(cap.records[n][i])) error($sformatf("%s: old record of input %0d", what, n));
       end else begin
@@ -217,6 +273,7 @@ package fun_sys_mon_pkg;
         taken_at_stop[n] = longint'(taken);
       end
       arm_funnel();
+      if (fifo_mode) start_popper();
       waited = 0;
       foreach (monitors[i]) begin
         while (!monitors[i].drained() && waited < 20000) begin
@@ -228,6 +285,7 @@ package fun_sys_mon_pkg;
       funnel.command(CmdDisarm);
       funnel.wait_state(StStopped, 8, reached);
       if (!reached) error("the second capture did not stop at DISARM");
+      if (fifo_mode) stop_popper();
       read_capture("second capture", 1'b0);
     endtask
 

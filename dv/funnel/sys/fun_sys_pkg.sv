@@ -781,7 +781,8 @@ package fun_sys_pkg;
       end
     endfunction
 
-    function void check_start(longint arm_ts, bit [15:0] input_en, int post_count);
+    function void check_start(longint arm_ts, bit [15:0] input_en, int post_count,
+                              bit fifo = 1'b0);
       bit [127:0] want;
       if (start_index != 0) begin
         error($sformatf("START at entry %0d, expected 0", start_index));
@@ -789,6 +790,7 @@ package fun_sys_pkg;
       end
       want = '0;
       want[63:0] = arm_ts;
+      want[64] = fifo;
       want[95:80] = input_en;
       want[109:96] = 14'(post_count);
       if (list[0].data !== want)
