@@ -1,4 +1,3 @@
-// Pins of one trace funnel as the system testbenches see them, at the widest build.
 interface fun_port_if (
     input logic clk
 );

@@ -1,4 +1,3 @@
-// A gz_ela monitor on a funnel input, writing its records to the stream, checked by its own reference model.
 package fun_sys_ela_pkg;
   import gz_regmap_pkg::*;
   import gz_model_pkg::*;

@@ -1,4 +1,3 @@
-// A gz_lat monitor on a funnel input, driven and checked by its own testbench classes and reference model.
 package fun_sys_lat_pkg;
   import gz_lat_regmap_pkg::*;
   import gz_lat_model_pkg::*;

@@ -1,4 +1,3 @@
-// System test of one trace funnel with the monitors that feed it: records, halts and capture.
 package fun_sys_mon_pkg;
   import fun_sys_pkg::*;
 
@@ -13,6 +12,8 @@ package fun_sys_mon_pkg;
 
     // knobs
     int pre_cycles = 400;     // traffic before the fault
+    int post_count = 200;
+    int drain_cycles = 1500;  // traffic after the fault, to fill the monitors' FIFOs
     bit enable_toggles;       // INPUT_EN bits cleared and set again before the fault
     bit fifo_mode;            // software pops the buffer while the capture runs
 
@@ -20,15 +21,13 @@ package fun_sys_mon_pkg;
     fun_entry_t popped[$];
     bit popping;
     bit popper_done;
-    int post_count = 200;
-    int drain_cycles = 1500;  // traffic after the fault, to fill the monitors' FIFOs
 
     fun_masks masks;
     int fault_input = 1;
     longint s;                // sampling edge of the fault's trigger
     longint arm_edges[$];
     longint taken_at_stop[MaxInputs];
-    int skid_seen[MaxInputs];
+    int skid_most;            // most records in one skid buffer at the second ARM
     fun_capture caps[$];
     bit caps_wrapped[$];
 
@@ -39,10 +38,10 @@ package fun_sys_mon_pkg;
       funnel = new("funnel", fvif, inputs, entries);
       check = new("funnel pins", fvif, inputs);
       void'($value$plusargs("pre_cycles=%d", pre_cycles));
-      enable_toggles = $test$plusargs("enable_toggles");
-      fifo_mode = $test$plusargs("fifo");
       void'($value$plusargs("post_count=%d", post_count));
       void'($value$plusargs("drain_cycles=%d", drain_cycles));
+      enable_toggles = $test$plusargs("enable_toggles");
+      fifo_mode = $test$plusargs("fifo");
     endfunction
 
     function void error(string msg);
@@ -88,8 +87,8 @@ package fun_sys_mon_pkg;
     endtask
 
     // SETUP
-    // A fault seen by the monitor on the fault input raises channel 0, which halts
-    // every other monitor and is the capture trigger.
+    // A fault seen by the monitor on the fault input raises channel 0, which
+    // halts every other monitor and is the capture trigger.
     task setup();
       masks = new();
       masks.chan_in[0] = 17'(1 << fault_input);
@@ -330,9 +329,9 @@ package fun_sys_mon_pkg;
                             n, i, old_of(caps[1].records[n][i]), skid_at_arm));
         $display("input %0d: %0d records sent, %0d granted before the first stop (%0d kept), %0d in the skid buffer at the second ARM, %0d in the second capture",
                  n, check.taken[n].size(), taken_at_stop[n], k1, skid_at_arm, k2);
-        skid_seen[n] = skid_at_arm;
+        if (skid_at_arm > skid_most) skid_most = skid_at_arm;
       end
-      if (skid_seen.max() == '{0})
+      if (skid_most == 0)
         error("no record was left in a skid buffer at the stop, so no old record was checked");
 
       foreach (monitors[i]) begin

@@ -1,4 +1,3 @@
-// Register map, APB manager, cross-trigger checker and buffer readout of the trace funnel for the system testbenches.
 package fun_sys_pkg;
 
   // FIXED SIZES

@@ -1,4 +1,3 @@
-// One four-phase trigger pair between a testbench driver and a funnel.
 interface fun_trig_if (
     input logic clk
 );

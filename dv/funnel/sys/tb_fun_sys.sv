@@ -1,4 +1,3 @@
-// System testbench of one trace funnel fed by gz_ela and gz_lat monitors on a shared clock and reset.
 module tb_fun_sys;
   import gz_lat_regmap_pkg::TbIdW;
   import gz_lat_regmap_pkg::TbAddrW;

@@ -1,4 +1,3 @@
-// System testbench of two trace funnels in a tree: a child on one input of a parent.
 module tb_fun_tree;
   import fun_sys_pkg::*;
 
