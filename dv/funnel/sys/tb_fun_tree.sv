@@ -144,8 +144,10 @@ module tb_fun_tree;
   fun_trig_driver leaf2_driver;
   fun_ack_responder top_ack;
 
+  string test_name = "sys_tree_f5";
+
   function automatic void error(string msg);
-    fun_log::error({"sys_tree_f5: ", msg});
+    fun_log::error({test_name, ": ", msg});
   endfunction
 
   function automatic string edges_text(fun_edges_t list);
@@ -298,7 +300,8 @@ module tb_fun_tree;
 
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("leaf_events=%d", leaf_events)) leaf_events = 1;
-    $display("test sys_tree_f5: child input %0d of the parent, leaf trigger on child input %0d",
+    if (leaf_events > 1) test_name = "sys_tree_storm";
+    $display("test %s: child input %0d of the parent, leaf trigger on child input %0d", test_name,
              ChildAt, Leaf);
 
     child_regs = new("child", child_bus, ChildInputs, Entries);
