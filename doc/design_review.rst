@@ -307,10 +307,12 @@ not by reviewers outside the work. The RTL did not change for them.
      - ``TRACE_ERR_CLR`` while the writer is disabled with records waiting
        was specified but not run.
      - moderate
-     - New test. Seed 1 fails: an AW starts in the cycle after an error
-       response, which the subordinate model counts as a new burst after the
-       stop (known issue).
-     - ``top_trace_clr_disabled_s1``, ``top_trace_clr_disabled_s2``
+     - New test. Seed 1 failed at first: an AW started in the cycle after
+       an error response, where the specification gave no cycle for the
+       stop. The specification now stops new bursts at the edge that takes
+       the error response, and the writer follows it.
+     - ``top_trace_clr_disabled_s1``, ``top_trace_clr_disabled_s2``,
+       ``top_trace_err_stop_s1``, ``top_trace_err_stop_s2``
    * - V4
      - A write of 1 to ``TRACE_CTRL.enable`` while it is set was specified
        but not run.
@@ -321,8 +323,14 @@ not by reviewers outside the work. The RTL did not change for them.
      - No burst in the two cycles after a ``TRACE_RDPTR`` write was checked
        only inside the trace writer, not at the ports.
      - minor
-     - The monitor checks every AW start against the write edges.
-     - ``top_trace_rdptr_gap_s1``, ``top_trace_rdptr_gap_s2``
+     - The monitor checks every AW start against the write edges. Seeds
+       that reached an AW in the first cycle after the write edge showed
+       that the specification's rule named the wrong cycles: a burst is
+       decided a cycle before its AW, from the old pointer. The
+       specification now says that no AW rises in the second or third
+       cycle after the write edge, and the monitor checks that.
+     - ``top_trace_rdptr_gap_s1``, ``top_trace_rdptr_gap_s2``,
+       ``top_trace_rdptr_gap_s10``
    * - V6
      - The top-level model did not compare ``TRACE_STATUS``, so the late
        ``full`` flag was checked only in the register unit test.

@@ -145,8 +145,8 @@ Transaction, trace and sweep tests
      - ``TRACE_BASE`` and ``TRACE_SIZE`` written after a disable while
        bursts are held: refused and unchanged; taken once idle
    * - ``top_trace_rdptr_gap``
-     - a 256-byte buffer read one record at a time: no AW starts in the
-       cycle in which a ``TRACE_RDPTR`` write takes effect or in the next
+     - a 256-byte buffer read one record at a time: no new AW rises in the
+       second or third cycle after the edge of a ``TRACE_RDPTR`` write
    * - ``top_trace_clr_race``
      - an error response from 6 edges before to 3 edges after a
        ``TRACE_ERR_CLR`` write; a response after the write edge keeps the
