@@ -682,6 +682,26 @@ package gz_env_pkg;
                           ));
     endfunction
 
+    // IRQ_STATUS.trace_wmark of every read, wherever the model has decided it
+    function void check_irq_wmark();
+      bit expected;
+      if (vif.s_pslverr !== 1'b0) gz_errors::report("IRQ_STATUS read with pslverr");
+      if (!model.wmark_known) return;
+      expected = model.irq_status[gz_fields::IrqTraceWmark];
+      model.wmark_reads++;
+      if (expected) model.wmark_set_reads++;
+      if (vif.s_prdata[gz_fields::IrqTraceWmark] !== expected)
+        gz_errors::report($sformatf(
+                          "IRQ_STATUS 0x%08h: trace_wmark %b, expected %b (TRACE_WMARK 0x%0h, TRACE_RDPTR 0x%0h, write pointer 0x%0h)",
+                          vif.s_prdata,
+                          vif.s_prdata[gz_fields::IrqTraceWmark],
+                          expected,
+                          model.trace_wmark,
+                          model.trace_rdptr,
+                          model.wrptr_hist.value
+                          ));
+    endfunction
+
     // No new AW may rise in the second or third cycle after the edge of a TRACE_RDPTR
     // write; one in the first cycle was decided before the write. An AW seen first at
     // edge e was driven in the cycle before e.
@@ -781,6 +801,8 @@ package gz_env_pkg;
                               ));
         end else if ({vif.s_paddr[11:2], 2'b00} == RegTraceStatus) begin
           check_trace_status();
+        end else if ({vif.s_paddr[11:2], 2'b00} == RegIrqStatus) begin
+          check_irq_wmark();
         end else if (vif.s_pslverr !== model.exp_read_slverr(vif.s_paddr)) begin
           gz_errors::report($sformatf(
                             "APB read 0x%03h: pslverr %b, expected %b",
@@ -795,8 +817,9 @@ package gz_env_pkg;
 
       // AXI handshakes of this edge
       check_aw_after_rdptr(at_edge);
-      model.axi_edge(vif.s_awvalid === 1'b1, vif.s_awready === 1'b1, vif.s_awaddr, vif.s_awlen,
-                     vif.s_bvalid === 1'b1 && vif.s_bready === 1'b1, vif.bresp);
+      model.axi_edge(vif.s_awvalid === 1'b1, vif.s_awready === 1'b1, vif.s_awid, vif.s_awaddr,
+                     vif.s_awlen, vif.s_bvalid === 1'b1 && vif.s_bready === 1'b1, vif.bid,
+                     vif.bresp);
 
       // trigger against the model
       if (vif.trig !== model.exp_trig()) begin

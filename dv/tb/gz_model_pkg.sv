@@ -693,6 +693,52 @@ package gz_model_pkg;
     endfunction
   endclass
 
+  // TRACE POINTERS
+
+  // A burst of the trace writer from its AW handshake until the write pointer passes it
+  typedef struct {
+    bit [3:0] id;
+    bit [31:0] end_offset;
+    bit responded;
+  } gz_trace_burst_t;
+
+  // A register value that the design may still be acting on in its old value. Within
+  // window edges of a change both values are candidates. A second change in the window
+  // leaves the value open, unless the changes only move the write pointer forward.
+  class gz_settling;
+    bit [31:0] value;
+    bit [31:0] previous;
+    longint changed_edge;
+    bit several;
+
+    function new(bit [31:0] start);
+      reset(start);
+    endfunction
+
+    function void reset(bit [31:0] start);
+      value = start;
+      previous = start;
+      changed_edge = -100;
+      several = 1'b0;
+    endfunction
+
+    function void set(bit [31:0] next, longint at_edge, int window, bit forward = 1'b0);
+      if (next == value) return;
+      if (at_edge - changed_edge > longint'(window)) begin
+        previous = value;
+        several = 1'b0;
+      end else if (!forward) begin
+        several = 1'b1;
+      end
+      value = next;
+      changed_edge = at_edge;
+    endfunction
+
+    function bit settled(longint at_edge, int window);
+      return at_edge - changed_edge > longint'(window);
+    endfunction
+  endclass
+
   // REFERENCE MODEL
 
   class gz_model extends gz_model_defs;
@@ -803,6 +849,20 @@ package gz_model_pkg;
     int trace_status_reads;
     int trace_full_compared;
 
+    // watermark interrupt
+    gz_trace_burst_t trace_bursts[$];  // AW taken, oldest first
+    bit trace_wrptr_known;  // lost at an error response until the buffer starts over
+    gz_settling wrptr_hist;  // TRACE_WRPTR once the responses seen have passed it
+    gz_settling rdptr_hist;
+    gz_settling wmark_hist;
+    gz_settling mem_hist;  // 1 while the writer is enabled for memory
+    bit wmark_known;  // IRQ_STATUS.trace_wmark is decided
+    bit wmark_low_seen;  // unread bytes known below the mark since the last clear
+    bit wmark_clear;  // written with one at this edge
+    int wmark_reads;
+    int wmark_set_reads;
+    localparam int WmarkEdges = 4;  // settling window of the pointers, the mark and the enable
+
     // trigger
     longint unsigned fire_edges[$];
     bit trig_q;
@@ -831,6 +891,10 @@ package gz_model_pkg;
       dict  = new(HashDict, 64, 6, 16);
       trans = new(HashTrans, 22, 8, 32);
       txn   = new();
+      wrptr_hist = new(0);
+      rdptr_hist = new(0);
+      wmark_hist = new(32'h800);
+      mem_hist = new(0);
       reset();
     endfunction
 
@@ -897,6 +961,15 @@ package gz_model_pkg;
       trace_clr_edge = -100;
       trace_rdptr_edge = -100;
       trace_enable_edge = -100;
+      trace_bursts.delete();
+      trace_wrptr_known = 1'b1;
+      wrptr_hist.reset(0);
+      rdptr_hist.reset(0);
+      wmark_hist.reset(32'h800);
+      mem_hist.reset(0);
+      wmark_known = 1'b1;
+      wmark_low_seen = 1'b1;
+      wmark_clear = 1'b0;
 
       timestamp = '0;
       trig_q = 1'b0;
@@ -1260,17 +1333,27 @@ package gz_model_pkg;
       if (!trace_ctrl[0]) trace_idle_noted = 1'b1;
     endfunction
 
+    function bit [31:0] burst_end(bit [47:0] aw_addr, bit [7:0] aw_len);
+      return 32'((64'(aw_addr) - 64'(trace_base) + 64'(aw_len + 1) * 16) % 64'(trace_size));
+    endfunction
+
     // AXI handshakes at this edge, after edge_inputs. The error follows the rule of
     // TRACE_ERR_CLR, where a response after the write edge wins.
-    function void axi_edge(bit aw_valid, bit aw_ready, bit [47:0] aw_addr, bit [7:0] aw_len,
-                           bit b_fire, bit [1:0] b_resp);
+    function void axi_edge(bit aw_valid, bit aw_ready, bit [3:0] aw_id, bit [47:0] aw_addr,
+                           bit [7:0] aw_len, bit b_fire, bit [3:0] b_id, bit [1:0] b_resp);
       if (aw_valid && !trace_aw_waiting) begin
         trace_aw_edge = longint'(edge_count);
-        trace_issue_end = 32'((64'(aw_addr) - 64'(trace_base) + 64'(aw_len + 1) * 16) %
-                              64'(trace_size));
+        trace_issue_end = burst_end(aw_addr, aw_len);
         trace_issue_known = 1'b1;
       end
-      if (aw_valid && aw_ready) trace_outstanding++;
+      if (aw_valid && aw_ready) begin
+        gz_trace_burst_t burst;
+        burst.id = aw_id;
+        burst.end_offset = burst_end(aw_addr, aw_len);
+        burst.responded = 1'b0;
+        trace_outstanding++;
+        trace_bursts.push_back(burst);
+      end
       trace_aw_waiting = aw_valid && !aw_ready;
       if (b_fire) begin
         if (trace_outstanding > 0) trace_outstanding--;
@@ -1282,12 +1365,38 @@ package gz_model_pkg;
           trace_err_edge = longint'(edge_count);
           trace_issue_known = 1'b0;
         end
+        note_response(b_id, b_resp);
       end
       if (trace_restart_pending && trace_outstanding == 0 && !trace_aw_waiting) begin
         trace_restart_pending = 1'b0;
         trace_issue_known = 1'b1;
         trace_issue_end = '0;
+        start_over();
       end
+      wmark_edge();
+    endfunction
+
+    // TRACE_WRPTR passes a burst once it and every earlier one have responded OKAY. The
+    // model stops following the pointer at an error response, whose rewind it does not track.
+    function void note_response(bit [3:0] id, bit [1:0] resp);
+      int found;
+      found = -1;
+      foreach (trace_bursts[i])
+        if (found < 0 && !trace_bursts[i].responded && trace_bursts[i].id == id) found = i;
+      if (found < 0 || resp[1]) trace_wrptr_known = 1'b0;
+      if (found >= 0) trace_bursts[found].responded = 1'b1;
+      while (trace_bursts.size() != 0 && trace_bursts[0].responded) begin
+        if (trace_wrptr_known && !trace_restart_pending)
+          wrptr_hist.set(trace_bursts[0].end_offset, longint'(edge_count), WmarkEdges, 1'b1);
+        void'(trace_bursts.pop_front());
+      end
+    endfunction
+
+    // The buffer starts over at offset zero
+    function void start_over();
+      trace_bursts.delete();
+      trace_wrptr_known = 1'b1;
+      wrptr_hist.set(0, longint'(edge_count), WmarkEdges);
     endfunction
 
     function bit trace_quiet(longint since, int edges);
@@ -1326,6 +1435,77 @@ package gz_model_pkg;
         mask[4] = trace_stream_clean && trace_outstanding == 0 && !trace_aw_waiting &&
             trace_quiet(trace_enable_edge, 4);
       return mask;
+    endfunction
+
+    // WATERMARK INTERRUPT
+
+    // Whether the unread bytes reach TRACE_WMARK with the writer enabled for memory: 0 or 1
+    // when every value that the pointers, the mark and the enable held in the last
+    // WmarkEdges edges agree, else -1. A mark of zero is left open, because the unread
+    // bytes are at it from the enable on and never cross it.
+    function int wmark_condition();
+      longint at_edge;
+      bit [31:0] mems[$];
+      bit [31:0] wrptrs[$];
+      bit [31:0] rdptrs[$];
+      bit [31:0] marks[$];
+      int low;
+      int high;
+      at_edge = longint'(edge_count);
+      if (!candidates(mem_hist, at_edge, mems)) return -1;
+      low  = 0;
+      high = 0;
+      foreach (mems[m]) begin
+        if (mems[m] == 0) begin
+          low++;
+          continue;
+        end
+        if (!trace_wrptr_known || trace_restart_pending) return -1;
+        if (!candidates(wrptr_hist, at_edge, wrptrs) || !candidates(rdptr_hist, at_edge, rdptrs) ||
+            !candidates(wmark_hist, at_edge, marks))
+          return -1;
+        foreach (wrptrs[w])
+        foreach (rdptrs[r])
+        foreach (marks[k]) begin
+          longint unsigned unread;
+          if (marks[k] == 0) return -1;
+          unread = (64'(wrptrs[w]) + 64'(trace_size) - 64'(rdptrs[r])) % 64'(trace_size);
+          if (unread >= 64'(marks[k])) high++;
+          else low++;
+        end
+      end
+      if (high == 0) return 0;
+      if (low == 0) return 1;
+      return -1;
+    endfunction
+
+    function bit candidates(gz_settling history, longint at_edge, ref bit [31:0] values[$]);
+      values.delete();
+      values.push_back(history.value);
+      if (history.settled(at_edge, WmarkEdges)) return 1'b1;
+      values.push_back(history.previous);
+      return !history.several;
+    endfunction
+
+    // IRQ_STATUS.trace_wmark after this edge. Set once the condition is seen true after it
+    // was seen false since the last clear. A clear while the condition holds or is open
+    // leaves the bit open, because the specification does not say whether the bit is set
+    // again by the level or only by the next crossing.
+    function void wmark_edge();
+      int condition;
+      condition = wmark_condition();
+      if (wmark_clear) begin
+        wmark_clear = 1'b0;
+        wmark_known = condition == 0;
+        wmark_low_seen = 1'b0;
+      end
+      if (condition == 0) wmark_low_seen = 1'b1;
+      if (condition == 1 && wmark_low_seen) begin
+        irq_status[IrqTraceWmark] = 1'b1;
+        wmark_known = 1'b1;
+      end else if (condition != 0 && !irq_status[IrqTraceWmark]) begin
+        wmark_known = 1'b0;
+      end
     endfunction
 
     // APB WRITES
@@ -1393,7 +1573,10 @@ package gz_model_pkg;
       set_bits = merge('0, data, strb);
       case (a)
         RegCmd: command(set_bits);
-        RegIrqStatus: irq_status &= ~set_bits;
+        RegIrqStatus: begin
+          irq_status &= ~set_bits;
+          if (set_bits[IrqTraceWmark]) wmark_clear = 1'b1;
+        end
         RegIrqEnable: irq_enable = merged & 32'h001F_FFFF;
         RegError: error_bits &= ~set_bits;
         RegLaneSelLo: lane_sel_lo = merged & 32'h1F1F1F1F;
@@ -1431,12 +1614,14 @@ package gz_model_pkg;
             trace_restart_pending = trace_outstanding != 0 || trace_aw_waiting;
             trace_issue_known = !trace_restart_pending;
             trace_issue_end = '0;
+            if (!trace_restart_pending) start_over();
           end
           if (merged[0]) begin
             trace_ever_enabled = 1'b1;
             trace_idle_noted   = 1'b0;
           end
           trace_ctrl = merged & 32'h3;
+          mem_hist.set(32'(trace_ctrl[0] && !trace_stream), longint'(edge_count), WmarkEdges);
         end
         RegTraceBaseLo: trace_base[31:0] = merged & 32'hFFFF_FFF0;
         RegTraceBaseHi: trace_base[47:32] = merged[15:0];
@@ -1444,8 +1629,12 @@ package gz_model_pkg;
         RegTraceRdptr: begin
           trace_rdptr = merged;
           trace_rdptr_edge = longint'(edge_count);
+          rdptr_hist.set(merged, longint'(edge_count), WmarkEdges);
         end
-        RegTraceWmark: trace_wmark = merged;
+        RegTraceWmark: begin
+          trace_wmark = merged;
+          wmark_hist.set(merged, longint'(edge_count), WmarkEdges);
+        end
         RegSweepCtrl: sweep_ctrl = merged & 32'h3;
         default: ;
       endcase
@@ -1891,6 +2080,7 @@ package gz_model_pkg;
         RegTimestampLo, RegTimestampHi: return reads_tracked ? '1 : '0;
         RegTblStatus: return 32'h37;
         RegError: return evt_level_known ? 32'h3 : 32'h1;
+        // trace_wmark is compared by the monitor, on every read
         RegIrqStatus: return 32'h0001_7B1F | (txn_half_modelled() ? 32'h0000_04E0 : '0);
         RegTxnUsed, RegPoolFree: return txn_half_modelled() ? '1 : '0;
         default: return '0;

@@ -271,6 +271,8 @@ class gz_test extends gz_fields;
     $display("triggers checked: %0d", env.mon.triggers_checked);
     $display("TRACE_STATUS: %0d reads compared, full compared on %0d", model.trace_status_reads,
              model.trace_full_compared);
+    $display("IRQ_STATUS.trace_wmark: %0d reads compared, %0d of them set", model.wmark_reads,
+             model.wmark_set_reads);
     if (env.errors() == 0) $display("TEST PASSED");
     else begin
       $display("%0d scoreboard and %0d environment errors", sb.errors, gz_errors::count);
