@@ -156,6 +156,9 @@ Transaction, trace and sweep tests
        and 1 to 4 edges after an OKAY that frees a slot, and one taken while
        an AW waits for ``awready``: no new AW after the error edge, the
        waiting AW stays and fails, ``TRACE_LOST`` and the rewind exact
+   * - ``top_trace_wmark_s*``
+     - ``IRQ_STATUS.trace_wmark`` and ``irq_o`` below, at and above the mark,
+       after ``TRACE_RDPTR`` writes and clears, and never set for the stream
    * - ``top_sweep_states``, ``top_sweep_trans``, ``top_sweep_live``,
        ``top_sweep_cancel``
      - every table swept in full, sweeps while monitoring (R10, C2), cancel

@@ -14,6 +14,7 @@ package gz_tests_pkg;
   `include "gz_test_txn.sv"
   `include "gz_test_matcher.sv"
   `include "gz_test_stream.sv"
+  `include "gz_test_trace_wmark.sv"
 
   class gz_test_factory;
     static function gz_test create(string name, virtual gz_bus_if vif);
@@ -228,6 +229,10 @@ package gz_tests_pkg;
         end
         "stream_drops": begin
           gz_test_stream_drops test = new(vif);
+          return test;
+        end
+        "trace_wmark": begin
+          gz_test_trace_wmark test = new(vif);
           return test;
         end
         default: return null;
