@@ -1087,7 +1087,11 @@ already taken are written from the rewind point, and new records are taken
 only once the writer is enabled again.
 
 ``IRQ_STATUS.trace_wmark`` is set when the unread bytes reach
-``TRACE_WMARK`` while the writer is enabled for memory. ``TRACE_BASE`` and
+``TRACE_WMARK`` while the writer is enabled for memory. It is set once per
+crossing: a clear while the unread bytes are still at or above the mark
+leaves it clear until they have fallen below the mark and reached it again,
+and an enable with the unread bytes already at the mark counts as a crossing.
+A ``TRACE_WMARK`` of zero turns it off. ``TRACE_BASE`` and
 ``TRACE_SIZE`` (multiples of 16 bytes, size 256 bytes or more) can be
 written only while the writer is disabled and idle.
 
