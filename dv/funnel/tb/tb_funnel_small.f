@@ -1,0 +1,3 @@
+// Inputs 3 and Entries 1024.
++define+FUNNEL_SMALL
+-f dv/funnel/tb/tb_funnel.f
