@@ -1,0 +1,246 @@
+Trace funnel test plan
+======================
+
+The trace funnel is checked at the top level by one class-based testbench,
+``tb_funnel``, around a transaction-level reference model written from the
+trace funnel interface specification. Expected values come from the model,
+never from the design. The model is cycle-exact: it is stepped at every
+rising edge with the pins of the cycle before it and predicts every output
+of the next cycle.
+
+The testbench drives the funnel through plain classes (no UVM):
+
+- an APB manager with back-to-back transfers, random ``pprot_i`` and random
+  address bits 1:0;
+- one record source per input, idle, random, in long bursts or always
+  valid. Valid and data are held until the handshake, and every record
+  carries its input number and a sequence number of its own input;
+- one trigger driver per input, keeping the four-phase handshake (raise,
+  hold until the acknowledge is seen, drop, wait for the acknowledge to
+  fall) with random gaps, or raising on request so that several inputs rise
+  at one edge;
+- a responder on the upward pair with a random acknowledge delay and
+  release, and a driver of ``halt_i`` with random pulses;
+- background threads that pop a FIFO capture and read random registers
+  while traffic runs.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File list
+     - ``Inputs``
+     - ``Entries``
+     - Used for
+   * - ``dv/funnel/tb/tb_funnel.f``
+     - 8
+     - 4,096
+     - every test
+   * - ``dv/funnel/tb/tb_funnel_small.f``
+     - 3
+     - 1,024
+     - the main tests again, with short fills and few requesters
+   * - ``dv/funnel/tb/tb_funnel_ideal.f``, ``tb_funnel_ideal_small.f``
+     - 8, 3
+     - 4,096, 1,024
+     - a second copy of the model stands in for the design, to check the
+       testbench and the audit against the model
+
+Checks
+------
+
+The scoreboard compares in every cycle, out of reset and in it:
+
+- ``src_ready_o``, ``mon_trig_ack_o``, ``mon_halt_o``, ``trig_o`` and
+  ``irq_o``;
+- ``pready_o`` in every access cycle, so the wait states of each
+  ``BUF_DATA0`` fetch (3, or 4 when the bank is written at the bank read
+  edge) and none elsewhere;
+- ``pslverr_o`` and ``prdata_o`` of every transfer, whoever issued it.
+
+Buffer entries are seen only through the readout. Since the model holds the
+buffer, every fetched entry is compared word by word through ``BUF_DATA0``
+to ``BUF_DATA3`` and ``BUF_TAG``. The model takes the record handshakes as
+the pins show them, so a wrong ``src_ready_o`` is reported once and does not
+shift the later checks.
+
+An audit checks every capture that a test reads out, from the sources' logs
+and the events seen at the pins, without the model:
+
+- each monitor record read was offered and taken from its input, its data
+  is unchanged, and the records of one input come in sequence order with no
+  gap and no repeat. A capture read whole continues the previous one;
+- the old tag bit is set exactly for records taken before the ARM edge;
+- START is entry 0 and carries the ARM edge's timestamp, and STOP is the
+  last entry and counts ``ENTRY_COUNT`` entries;
+- entries written equal the records taken (the growth of ``TAKEN``) plus
+  the funnel's own records;
+- every TRIGGER record matches an event at the pins by source and
+  timestamp, and the events whose effect edge has ARMED or POST before it
+  equal the TRIGGER records read plus the growth of ``TRIG_REC_LOST``.
+
+The counts are checked only when the whole capture was read, that is, when
+a circular buffer did not wrap or a FIFO was popped from its ARM.
+
+The testbench top asserts that outputs and read data are known and that
+``trig_o`` falls only after ``trig_ack_i``. Every test has a cycle watchdog
+(``+max_cycles``, 400,000 by default).
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``top_smoke``
+     - one capture with random sources, a PULSE capture trigger and a post
+       count
+   * - ``top_regs``
+     - reset values, every ``pslverr_o`` case (unlisted words, ``TAKEN`` and
+       ``EVENTS`` above ``Inputs``, writes to read-only words, refused
+       commands, refused fetches, ``BUF_RDPTR`` in FIFO mode and out of
+       range, ``POST_COUNT`` above ``Entries`` - 2), ``pstrb_i`` on every
+       writable word and on ``CMD`` and ``IRQ_STATUS``, the shared
+       holding register, a hardware set against a clear at one edge, shadow
+       and live registers
+   * - ``top_random_s*``
+     - six captures each of random mode, stop-when-full, post count, masks,
+       sources, triggers, halts, pulses and enables, with pops and register
+       reads under traffic
+   * - ``top_bursts``
+     - as ``top_random`` with long bursts on every input
+   * - ``top_one_input``
+     - one input alone writes one entry every cycle (measured on
+       ``ENTRY_COUNT``)
+   * - ``top_enables``
+     - ``INPUT_EN`` written every few cycles, with random strobes, in
+       circular and FIFO captures
+   * - ``top_circular_wrap``
+     - wrap with every input busy, fetches at random ``BUF_RDPTR`` during
+       and after the capture
+   * - ``top_fifo``
+     - a FIFO that fills and holds its inputs at ``Entries`` - 2, then pops
+       and a post-count stop, stop-when-full with slow pops, and
+       stop-when-full after a capture trigger with no pops
+   * - ``top_post_zero``, ``top_post_max``, ``top_post_random``
+     - ``POST_COUNT`` 0, ``Entries`` - 2 and random with every input busy,
+       in circular and FIFO mode; exactly ``POST_COUNT`` entries lie between
+       the capture record and STOP
+   * - ``top_arm_disarm``
+     - DISARM under traffic; DISARM at the effect edge of a capture trigger,
+       so that an ARM two cycles later is refused while the capture record
+       and STOP wait; ARM two cycles after DISARM, at the edge that writes
+       STOP
+   * - ``top_trig_random``
+     - triggers on random inputs with random gaps, halts and masks
+   * - ``top_trig_all``
+     - every input, and ``halt_i``, raising at one edge
+   * - ``top_trig_storm``
+     - triggers on every input as fast as the handshake allows, ``halt_i``
+       every few cycles and pulses, with every input busy
+   * - ``top_halt_pulse``
+     - ``halt_i`` routed to channels and monitors but never to ``trig_o``,
+       pulses in every state, a pulse while DISARMED after reset
+   * - ``top_latency``
+     - every event reaching ``mon_halt_o``, ``trig_o`` on a free pair and
+       the capture interrupt in the cycle after edge s+4, counted from the
+       pins, with single inputs and every input at one edge
+   * - ``top_all_busy``
+     - every input always valid: one entry written every cycle for 10,000
+       cycles, and the most grants between two grants of one input, from
+       the model's log of every grant and from the entries read, at most
+       ``Inputs`` + 1, with and without a busy trigger-record queue
+   * - ``top_fetch_rate``
+     - fetches back to back while an entry is written every cycle, in
+       circular mode before and after wrap and in FIFO mode; every fetch
+       has 3 or 4 wait states and no write is missed
+   * - ``top_reset_capture``
+     - reset in mid-capture, with an APB transfer (``TIMESTAMP_LO``,
+       ``STATUS``, an ARM, a ``CTRL`` write) whose access phase is the first
+       cycle after reset
+   * - ``top_trig_reset``
+     - triggers and ``halt_i`` high before, during and right after reset,
+       each an event at the first edge after the end of reset
+   * - ``top_review_f1`` to ``top_review_f8``
+     - the rows of the design review (F5 is the system test
+       ``sys_tree_f5``), see below
+
+The review tests are directed:
+
+- F1: captures with every input busy stop by DISARM and by post count. Each
+  skid buffer holds two records at the stop, ``src_ready_o`` stays low, and
+  the next capture writes all ``2 x Inputs`` of them after START, old, and
+  counted in ``TAKEN``.
+- F2: with every input busy and ``POST_COUNT`` 0, input 0 queues a TRIGGER
+  record 1 to 3 cycles before input 1's capture trigger; the capture record
+  is written and STOP follows it at once.
+- F3: a trigger storm under traffic and a DISARM that leaves records in the
+  queue; events while STOPPED and DISARMED count in ``EVENTS``,
+  ``EVENTS_HALT`` and ``EVENTS_PULSE`` but write no record, and START is
+  entry 0 of the next capture.
+- F4: one input streaming into a FIFO with stop-when-full; input 1's
+  trigger is raised from the pins so that its effect edge is the edge at
+  which the granted level reaches ``Entries`` - 2, one edge before and one
+  edge after. The capture record and STOP are both written, and
+  ``BUF_LEVEL`` ends at ``Entries`` (``Entries`` - 1 when the trigger comes
+  after the stop).
+- F6: a capture stopped with ``BUF_RDPTR`` at 90 after 90 pops (FIFO) or a
+  write (circular); after ARM ``BUF_RDPTR`` reads 0 and the first pop is
+  START.
+- F7: a storm under full traffic; every event is a TRIGGER record or a lost
+  count, and some are lost.
+- F8: one input at a time disabled in mid-capture; ``TAKEN`` of that input
+  reaches every record it handed over, and its skid buffer empties.
+
+Cover points
+------------
+
+The model and the tests count named cover points, printed on a ``cover:``
+line at the end of every test. A test fails when a point it requires was
+never hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Points
+   * - Grants
+     - ``grant_start``, ``grant_capture``, ``grant_stop``, ``grant_queue``,
+       ``grant_old_record``, ``grant_at_stop_edge``,
+       ``capture_ahead_of_queue``, ``capture_at_start_grant``
+   * - Stops
+     - ``stop_post``, ``stop_post_zero``, ``stop_disarm``, ``stop_full``,
+       ``stop_reasons_meet``, ``capture_at_disarm``, ``capture_at_full``
+   * - Run control
+     - ``arm_circular``, ``arm_fifo``, ``arm_fifo_stop_full``,
+       ``arm_with_old_records``, ``arm_refused_busy``, ``arm_at_stop_write``
+   * - Merge and buffer
+     - ``skid_full``, ``fifo_no_room``, ``wrap``, ``fetch_bank_wait``,
+       ``rdptr_write``
+   * - Triggers
+     - ``trig_raised``, ``trig_merged``, ``trig_merged_at_fall``,
+       ``trig_several_one_edge``, ``trig_all_inputs_one_edge``,
+       ``event_halt``, ``event_pulse``, ``trig_rec_lost_full_queue``,
+       ``trig_rec_lost_emptied``
+   * - Registers and reset
+     - ``apb_slverr``, ``irq_set_beats_clear``, ``clear_with_count``,
+       ``apb_first_cycle_after_reset``
+
+Not tested
+----------
+
+- Counter saturation: ``TAKEN`` (48 bits) and the 32-bit counters cannot
+  fill in simulation at the top level, and the testbench does not preset
+  them.
+- ``Inputs`` other than 3 and 8 and ``Entries`` other than 1,024 and 4,096.
+- Cascades of funnels, which are the system test's.
+- ``prdata_o`` of a transfer with ``pslverr_o`` high and ``pready_o``
+  outside an access phase, which the specification does not give.
+- A reset asserted during an APB transfer; the tests reset with the bus
+  idle.
+- Records offered with ``src_valid_i`` dropped before the handshake, which
+  the specification does not allow.
