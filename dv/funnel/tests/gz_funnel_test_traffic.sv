@@ -332,6 +332,49 @@ class fun_test_traffic extends fun_test;
         end
       endcase
     end
+
+    // DISARM at the edge of the last post-count grant: DISARM is the reason.
+    // With every input busy the capture record is granted at s+5 and the
+    // tenth ordinary grant after it at s+15.
+    require.push_back("stop_reasons_meet");
+    sources_mode(SrcAlways);
+    setup = default_setup();
+    setup.capture = 4'h2;
+    setup.post = 10;
+    pop_in_capture = 1'b0;
+    capture_start();
+    cycles(100);
+    quiet_apb();
+    pulse(4'h2);
+    cycles(12);
+    disarm();
+    capture_end(StopDisarm);
+
+    // A capture trigger sampled 3 edges before ARM, under the masks of the
+    // last ARM, takes effect at the edge that grants START.
+    require.push_back("capture_at_start_grant");
+    setup.chan_in[0] = 17'h1;
+    setup.capture = 4'h1;
+    setup.post = 5;
+    capture_start();
+    cycles(20);
+    disarm();
+    wait_state(StStopped);
+    audit.forget();
+    begin
+      bit [47:0] taken[MaxInputs];
+      bit [31:0] lost;
+      read_counts(taken, lost);
+      env.triggers[0].enable = 1'b0;
+      vif.mon_trig[0] = 1'b1;  // sampled at x+1
+      cycles(1);
+      arm();                   // completes at x+4
+      arm_edge = apb.last_edge;
+      audit.begin_capture(arm_edge, taken, lost);
+      cycles(3);
+      vif.mon_trig[0] = 1'b0;
+      capture_end(StopPost);
+    end
   endtask
 
   virtual task body();
