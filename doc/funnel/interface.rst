@@ -218,9 +218,8 @@ and wrapping from ``Inputs`` to 0. After reset and at every ARM it starts as
 if requester ``Inputs`` had been granted last. A continuously valid input is
 therefore granted at least once in every ``Inputs`` + 1 ordinary grants.
 
-A record counts as taken from its input when it is granted.
-``TAKEN[n]`` counts input n's grants, each at the edge at which its entry is
-written, one after the grant. A record that is still in a skid buffer
+A record counts as taken from its input when it is granted, and
+``TAKEN[n]`` counts input n's grants at the grant edge. A record that is still in a skid buffer
 when a capture stops stays there, with ``src_ready_o[n]`` low, and is
 granted after START of the next capture with the old tag bit set. Every
 record in a skid buffer at an ARM edge is marked old. No record is taken at
@@ -276,7 +275,10 @@ input has an event at one edge:
   one TRIGGER record (see Trigger records).
 
 An event is routed with the masks applied by the last ARM at or before its
-sampling edge. After reset every mask is zero and nothing is routed. An event
+sampling edge. An event sampled up to 3 edges before an ARM is therefore
+routed with the old masks, while its effect edge falls in the new capture,
+where it can be the capture trigger and writes its record with a time before
+START's. After reset every mask is zero and nothing is routed. An event
 that raises no channel still counts and, in ARMED or POST, writes its
 record.
 
@@ -362,8 +364,8 @@ takes effect, so its record is written ahead of STOP. An ordinary grant at
 the stop edge is written ahead of STOP too.
 
 ``STATUS.busy`` is set while START, the capture record or STOP waits for its
-grant. ARM is refused while it is set, which can only happen in the two
-cycles after a stop. An ARM can complete at the edge that writes STOP. STOP
+grant. ARM is refused while it is set, which in DISARMED and STOPPED can
+only happen in the two cycles after a stop. An ARM can complete at the edge that writes STOP. STOP
 then goes to its index of the old capture and sets ``IRQ_STATUS.stopped``,
 while the ARM clears the pointers and counts, so STOP is not counted in the
 new capture. ``STATUS.reason`` changes at the stop edge, with the state.
@@ -372,8 +374,8 @@ Circular mode
 ~~~~~~~~~~~~~
 
 The buffer never fills. Entry i is written at index i mod ``Entries``. In
-both modes the first write at index 0 after index ``Entries`` - 1 sets the
-wrapped flag, which only circular mode uses.
+both modes the write at index ``Entries`` - 1 sets the wrapped flag, so it is
+set once ``BUF_WRPTR`` returns to 0. Only circular mode uses it.
 ``BUF_LEVEL`` is the number of entries written since ARM, at most
 ``Entries``. Software reads after the stop from the oldest entry, which is at
 ``BUF_WRPTR`` if the buffer wrapped and at 0 otherwise.
@@ -394,7 +396,8 @@ kept entry.
 
 ``BUF_LEVEL`` counts entries written and not yet freed.
 ``IRQ_STATUS.level`` is set at every edge after which ``BUF_LEVEL`` is above
-``WATERMARK`` in FIFO mode, with both values as they are after the edge.
+``WATERMARK`` in FIFO mode, with ``BUF_LEVEL`` as it is after the edge and
+``WATERMARK`` as it was before it.
 
 Readout
 -------
