@@ -490,7 +490,7 @@ package gz_funnel_env_pkg;
     bit [47:0] taken_before[MaxInputs];
     bit [31:0] lost_before;
     int last_seq[MaxInputs];  // last sequence number read in earlier captures, -1 none
-    bit chained;              // the last capture was read whole, so the next one continues it
+    bit chained[MaxInputs];   // every record of the input since last_seq was read
     int audits;
     int last_events;          // events while ARMED or POST in the last capture audited
     int last_triggers;
@@ -507,8 +507,10 @@ package gz_funnel_env_pkg;
 
     // After a reset the skid contents are lost, so order restarts.
     function void forget();
-      for (int n = 0; n < MaxInputs; n++) last_seq[n] = -1;
-      chained = 1'b0;
+      for (int n = 0; n < MaxInputs; n++) begin
+        last_seq[n] = -1;
+        chained[n] = 1'b0;
+      end
       got.delete();
     endfunction
 
@@ -546,6 +548,8 @@ package gz_funnel_env_pkg;
       fun_pin_event_t pool[$];
 
       audits++;
+      $display("[%0t] audit %0d: %0d entries read, ENTRY_COUNT %0d, %s", $time, audits, got.size(),
+               entry_count, complete ? "whole" : "in part");
       for (int n = 0; n < MaxInputs; n++) seq_of[n] = -1;
       monitor = 0;
       funnel = 0;
@@ -590,7 +594,7 @@ package gz_funnel_env_pkg;
             if (seq_of[n] < 0 && number <= last_seq[n])
               error($sformatf("entry %0d: input %0d record %0d again or out of order (last %0d)", i,
                               n, number, last_seq[n]));
-            if (seq_of[n] < 0 && complete && chained && last_seq[n] >= 0 && number != last_seq[n] + 1)
+            if (seq_of[n] < 0 && complete && chained[n] && number != last_seq[n] + 1)
               error($sformatf("entry %0d: input %0d starts at record %0d after %0d", i, n, number,
                               last_seq[n]));
             seq_of[n] = number;
@@ -624,8 +628,15 @@ package gz_funnel_env_pkg;
           end
         endcase
       end
-      for (int n = 0; n < inputs; n++) if (seq_of[n] >= 0) last_seq[n] = seq_of[n];
-      chained = complete;
+      // What is read is always the newest part of a capture, so its last
+      // record of an input is the last one granted. An input with no record
+      // in a part read may have lost some to the wrap.
+      for (int n = 0; n < inputs; n++) begin
+        if (seq_of[n] >= 0) begin
+          last_seq[n] = seq_of[n];
+          chained[n] = 1'b1;
+        end else if (!complete) chained[n] = 1'b0;
+      end
       if (stops != 1) error($sformatf("%0d STOP records read", stops));
       if (captures_seen > 1) error($sformatf("%0d capture records read", captures_seen));
       if (!complete) return;

@@ -639,6 +639,7 @@ package gz_funnel_model_pkg;
       bit write_capture0;
       int wrptr0;
       bit [15:0] input_en0;
+      bit [14:0] watermark0;
       bit trig0;
       int skid0[MaxInputs];
 
@@ -935,6 +936,7 @@ package gz_funnel_model_pkg;
             item = skid[grant].pop_front();
             granted.tag = make_tag(KindMonitor, item.old, grant);
             granted.rec = item.data;
+            taken_inc[grant] = 1;
             if (item.old) fun_cov::hit("grant_old_record");
           end else begin
             granted = trigger_entry(queue.pop_front(), 1'b0);
@@ -998,7 +1000,7 @@ package gz_funnel_model_pkg;
       // WRITE
       if (write0) begin
         buffer[wrptr0] = write_entry0;
-        if (wrptr0 == 0 && entry_count != 0) begin
+        if (wrptr0 == entries - 1) begin
           if (!wrapped) fun_cov::hit("wrap");
           wrapped = 1'b1;
         end
@@ -1012,8 +1014,6 @@ package gz_funnel_model_pkg;
           trig_entry = wrptr0;
         end
         if (write_kind0 == KindStop) irq_set[IrqStopped] = 1'b1;
-        // TAKEN counts a grant at the edge that writes its entry
-        if (write_kind0 == KindMonitor) taken_inc[write_entry0.tag[3:0]] = 1;
       end
 
       // QUEUE
@@ -1047,6 +1047,7 @@ package gz_funnel_model_pkg;
       end
 
       // REGISTER WRITES
+      watermark0 = watermark;
       if (write) begin
         case (addr)
           RegIrqStatus: irq_clear = 8'(s.pwdata & strobe_mask(s.pstrb));
@@ -1146,7 +1147,7 @@ package gz_funnel_model_pkg;
       end
 
       // INTERRUPT
-      if (fifo && level > int'(watermark)) irq_set[IrqLevel] = 1'b1;
+      if (fifo && level > int'(watermark0)) irq_set[IrqLevel] = 1'b1;
       if ((irq_set & irq_clear) != 0) fun_cov::hit("irq_set_beats_clear");
       irq_status = (irq_status & ~irq_clear) | irq_set;
 

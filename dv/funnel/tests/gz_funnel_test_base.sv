@@ -425,7 +425,11 @@ class fun_test;
     if (model.fifo) begin
       drain_fifo();
       complete = 1'b1;
-    end else read_circular(complete);
+    end else begin
+      read_circular(complete);
+      // filled exactly once: wrapped, and read whole
+      if (count == longint'(entries)) complete = 1'b1;
+    end
     audit.end_capture(complete, taken, lost, count, want_reason);
   endtask
 

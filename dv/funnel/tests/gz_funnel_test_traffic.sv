@@ -40,7 +40,7 @@ class fun_test_traffic extends fun_test;
       int length;
       int pick;
       setup = default_setup();
-      setup.fifo = (i % 2 == 1) || $urandom_range(3) == 0;
+      setup.fifo = (i % 2 == 1) || (i % 4 == 2 && $urandom_range(1));
       setup.stop_full = setup.fifo && $urandom_range(2) == 0;
       pick = $urandom_range(3);
       setup.post = pick == 0 ? 0 : pick == 1 ? $urandom_range(40) : pick == 2 ?
