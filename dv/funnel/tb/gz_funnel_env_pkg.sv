@@ -216,8 +216,10 @@ package gz_funnel_env_pkg;
     bit enable;
     int gap_min = 4;
     int gap_max = 200;
-    int phase;       // 0 idle, 1 raised, 2 dropped
+    int hold_max = 3;  // cycles the trigger stays up after the acknowledge
+    int phase;         // 0 idle, 1 raised, 2 dropped
     int gap_left;
+    int hold_left;
     int requests;    // raises asked for by the test
     int raised;
 
@@ -244,12 +246,16 @@ package gz_funnel_env_pkg;
             if (requests > 0) requests--;
             vif.mon_trig[index] = 1'b1;
             phase = 1;
+            hold_left = $urandom_range(3) == 0 ? $urandom_range(hold_max) : 0;
             raised++;
           end
         end
         1: if (vif.s_mon_trig_ack[index] && vif.s_mon_trig[index]) begin
-          vif.mon_trig[index] = 1'b0;
-          phase = 2;
+          if (hold_left > 0) hold_left--;
+          else begin
+            vif.mon_trig[index] = 1'b0;
+            phase = 2;
+          end
         end
         default: if (!vif.s_mon_trig_ack[index] && !vif.s_mon_trig[index]) begin
           phase = 0;

@@ -837,6 +837,7 @@ package gz_funnel_model_pkg;
           if ($countones(rises) == inputs) fun_cov::hit("trig_all_inputs_one_edge");
           if ($countones(rises) > 1) fun_cov::hit("trig_several_one_edge");
           if (halt_rise) fun_cov::hit("event_halt");
+          if (cmd_arm) fun_cov::hit("event_at_arm_edge");
           if (cmd_pulse) fun_cov::hit("event_pulse");
         end
         trig_prev = s.mon_trig & input_mask;
@@ -1118,7 +1119,8 @@ package gz_funnel_model_pkg;
         start_entry.rec[95:80] = input_en0;
         start_entry.rec[109:96] = post_shadow;
         arm_ts = ts;
-        fun_cov::hit(ctrl[0] ? (ctrl[1] ? "arm_fifo_stop_full" : "arm_fifo") : "arm_circular");
+        fun_cov::hit(ctrl[0] ? "arm_fifo" : "arm_circular");
+        if (ctrl[0] && ctrl[1]) fun_cov::hit("arm_fifo_stop_full");
         for (int n = 0; n < inputs; n++) if (skid[n].size() != 0) fun_cov::hit("arm_with_old_records");
       end
 
@@ -1147,7 +1149,10 @@ package gz_funnel_model_pkg;
       end
 
       // INTERRUPT
-      if (fifo && level > int'(watermark0)) irq_set[IrqLevel] = 1'b1;
+      if (fifo && level > int'(watermark0)) begin
+        if (!irq_status[IrqLevel]) fun_cov::hit("irq_level");
+        irq_set[IrqLevel] = 1'b1;
+      end
       if ((irq_set & irq_clear) != 0) fun_cov::hit("irq_set_beats_clear");
       irq_status = (irq_status & ~irq_clear) | irq_set;
 

@@ -238,6 +238,22 @@ class fun_test;
     end
   endtask
 
+  // Stops the trigger drivers and waits until every event they made has
+  // taken effect.
+  task triggers_quiet();
+    int waited;
+    triggers_on(1'b0);
+    waited = 0;
+    forever begin
+      bit quiet;
+      quiet = 1'b1;
+      foreach (env.triggers[n]) if (!env.triggers[n].idle()) quiet = 1'b0;
+      if (quiet || ++waited > 1000) break;
+      cycles(1);
+    end
+    cycles(Latency + 4);
+  endtask
+
   // Raises the trigger of every input in which at the same drive point.
   task fire_together(bit [15:0] which);
     int waited;

@@ -92,6 +92,7 @@ class fun_test_reset extends fun_test;
       setup.post = 40;
       setup.capture = 4'h1;
       sources_random();
+      env.sources[0].mode = SrcAlways;  // so the post count is reached
       capture_start();
       cycles(200);
       pulse(4'h1);

@@ -64,15 +64,18 @@ class fun_test_review extends fun_test;
     for (int round = 0; round < 12; round++) begin
       int capture_at;
       int stop_at;
+      bit [15:0] queued;
+      // input 1 captures; the others, or input 0 alone, only queue records
+      queued = round % 2 ? all & ~16'h2 : 16'h1;
       setup = default_setup();
       setup.post = 0;
       setup.capture = 4'h1;
-      setup.chan_in[0] = 17'h2;  // input 1 captures
-      setup.chan_in[1] = 17'h1;  // input 0 only queues its record
+      setup.chan_in[0] = 17'h2;
+      setup.chan_in[1] = 17'(queued);
       capture_start();
       cycles($urandom_range(200, 20));
-      env.triggers[0].requests++;
-      cycles($urandom_range(3, 1));
+      fire_together(queued);
+      cycles($urandom_range(2, 0));
       env.triggers[1].requests++;
       wait_state(StStopped);
       capture_end(StopPost);
@@ -111,7 +114,7 @@ class fun_test_review extends fun_test;
       triggers_on(1'b1, 0, 1);
       cycles(60);
       disarm();
-      triggers_on(1'b0);
+      triggers_quiet();
       wait_state(StStopped);
       // events while STOPPED
       for (int n = 0; n < inputs; n++) read(RegEvents + 12'(4 * n), events_before[n]);

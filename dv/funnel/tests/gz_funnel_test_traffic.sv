@@ -63,15 +63,21 @@ class fun_test_traffic extends fun_test;
       poll_regs = 1'b1;
       note($sformatf("capture %0d: fifo %0d stop_full %0d post %0d popping %0d", i, setup.fifo,
                      setup.stop_full, setup.post, popping));
+      write(RegIrqEnable, $urandom() & 32'hFF);
+      write(RegWatermark, $urandom_range(2) == 0 ? 0 : $urandom_range(entries));
       capture_start();
       length = $urandom_range(12000, 500);
       fork
         run_until_stop(length);
         begin
-          repeat ($urandom_range(4)) begin
+          repeat ($urandom_range(8)) begin
             cycles($urandom_range(length / 4, 10));
-            if ($urandom_range(1)) pulse(4'($urandom()));
-            else write(RegInputEn, 32'($urandom()) & 32'(all));
+            case ($urandom_range(3))
+              0: pulse(4'($urandom()));
+              1: write(RegInputEn, 32'($urandom()) & 32'(all));
+              2: write(RegIrqStatus, $urandom(), 4'($urandom()));
+              default: write(RegWatermark, $urandom_range(entries));
+            endcase
           end
         end
       join

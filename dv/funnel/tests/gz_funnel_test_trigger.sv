@@ -36,6 +36,7 @@ class fun_test_trigger extends fun_test;
       pop_gap_max = 2;
       sources_random();
       triggers_on(1'b1, 4, $urandom_range(300, 8), 16'($urandom()) | 16'h1);
+      foreach (env.triggers[n]) env.triggers[n].hold_max = $urandom_range(60);
       env.halt.enable = 1'b1;
       env.halt.gap_min = 20;
       env.halt.gap_max = 400;
