@@ -109,8 +109,9 @@ Tests
        and live registers
    * - ``top_random_s*``
      - six captures each of random mode, stop-when-full, post count, masks,
-       sources, triggers, halts, pulses and enables, with pops and register
-       reads under traffic
+       sources, triggers, halts, pulses, enables, interrupt enables,
+       watermarks and interrupt clears, with pops and register reads under
+       traffic
    * - ``top_bursts``
      - as ``top_random`` with long bursts on every input
    * - ``top_one_input``
@@ -134,7 +135,9 @@ Tests
      - DISARM under traffic; DISARM at the effect edge of a capture trigger,
        so that an ARM two cycles later is refused while the capture record
        and STOP wait; ARM two cycles after DISARM, at the edge that writes
-       STOP
+       STOP; DISARM at the edge of the last post-count grant; a capture
+       trigger sampled 3 edges before ARM, taking effect at the edge that
+       grants START
    * - ``top_trig_random``
      - triggers on random inputs with random gaps, halts and masks
    * - ``top_trig_all``
@@ -196,6 +199,54 @@ The review tests are directed:
 - F8: one input at a time disabled in mid-capture; ``TAKEN`` of that input
   reaches every record it handed over, and its skid buffer empties.
 
+Results
+-------
+
+``make funnel-test TEST_ARGS="--only top_"`` ran the 65 top-level rows of
+the funnel test table, on Verilator and on the team simulator, and all of
+them passed. The measured figures below come from that run. Each is the same
+on both simulators except where the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Default build
+     - Small build
+     - Requirement
+   * - Entries written in the 10,000-edge window of ``top_all_busy``
+     - 10,003 in 10,003 edges
+     - 10,003 in 10,003 edges
+     - one entry every cycle
+   * - Most grants between two grants of one input, ``top_all_busy``,
+       without and with a busy queue
+     - 8 and 9
+     - 3 and 4
+     - at most ``Inputs`` + 1
+   * - Events on time at ``mon_halt_o``, ``top_latency``
+     - 264 of 264
+     - 264 of 264
+     - every event, 4 cycles
+   * - Free-pair fires on time at ``trig_o``, ``top_latency``
+     - 187 of 187 (191 of 191 on the team simulator)
+     - 191 of 191
+     - every fire, 4 cycles
+   * - Capture triggers on time, ``top_latency``
+     - 24 of 24
+     - 24 of 24
+     - every capture trigger, 4 cycles
+   * - Fetch wait states at full write rate, ``top_fetch_rate``
+     - 3 in 1,344 fetches, 4 in 456
+     - 3 in 1,446 fetches, 4 in 354
+     - 3, or 4 behind a write to the bank
+   * - Events in a storm, ``top_review_f7``, first round
+     - 1,584: 107 records, 1,477 lost
+     - 186: 57 records, 129 lost
+     - every event a record or a count
+
+The model's stand-in rows (``tbself_*``) passed as well. No test is listed as
+a known issue.
+
 Cover points
 ------------
 
@@ -224,11 +275,11 @@ never hit.
    * - Triggers
      - ``trig_raised``, ``trig_merged``, ``trig_merged_at_fall``,
        ``trig_several_one_edge``, ``trig_all_inputs_one_edge``,
-       ``event_halt``, ``event_pulse``, ``trig_rec_lost_full_queue``,
-       ``trig_rec_lost_emptied``
+       ``event_halt``, ``event_pulse``, ``event_at_arm_edge``,
+       ``trig_rec_lost_full_queue``, ``trig_rec_lost_emptied``
    * - Registers and reset
-     - ``apb_slverr``, ``irq_set_beats_clear``, ``clear_with_count``,
-       ``apb_first_cycle_after_reset``
+     - ``apb_slverr``, ``irq_set_beats_clear``, ``irq_level``,
+       ``clear_with_count``, ``apb_first_cycle_after_reset``
 
 Not tested
 ----------
