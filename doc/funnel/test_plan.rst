@@ -204,8 +204,10 @@ Results
 
 ``make funnel-test TEST_ARGS="--only top_"`` ran the 65 top-level rows of
 the funnel test table, on Verilator and on the team simulator, and all of
-them passed. The measured figures below come from that run. Each is the same
-on both simulators except where the table says otherwise.
+them passed. The measured figures below come from that run, on Verilator.
+The team simulator runs the default build of ``top_all_busy``,
+``top_latency`` and ``top_review_f7`` too; its random stream differs, so
+where its figure differs the table gives it in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -228,7 +230,7 @@ on both simulators except where the table says otherwise.
      - 264 of 264
      - every event, 4 cycles
    * - Free-pair fires on time at ``trig_o``, ``top_latency``
-     - 187 of 187 (191 of 191 on the team simulator)
+     - 187 of 187 (191 of 191)
      - 191 of 191
      - every fire, 4 cycles
    * - Capture triggers on time, ``top_latency``
@@ -240,7 +242,7 @@ on both simulators except where the table says otherwise.
      - 3 in 1,446 fetches, 4 in 354
      - 3, or 4 behind a write to the bank
    * - Events in a storm, ``top_review_f7``, first round
-     - 1,584: 107 records, 1,477 lost
+     - 1,584: 107 records, 1,477 lost (1,580: 107 records, 1,473 lost)
      - 186: 57 records, 129 lost
      - every event a record or a count
 
