@@ -1,7 +1,7 @@
 Trace funnel design review
 ==========================
 
-The review below was held on the plan of the trace funnel, before any of its
+The plan of the trace funnel was reviewed before any of its
 RTL was written. Each row is a case in which the planned behaviour lost or
 misplaced an entry or a trigger, and the fix is the rule that the interface
 specification now states. Every fix has a directed test at the top level,
