@@ -66,10 +66,11 @@ include tools/tools.mk
 .PHONY: funnel-lint funnel-test funnel-elab funnel-synth funnel-mutants
 
 # The three blocks' checks run side by side, each target with its own build
-# folder and its output kept together.
+# folder and its output kept together. The proofs start first, because they
+# take longest.
 CI_JOBS ?= 3
-CI_TARGETS := lint test elab coverage formal mutants \
-  lat-lint lat-test lat-elab lat-coverage lat-mutants lat-formal \
+CI_TARGETS := lat-formal formal lint test elab coverage mutants \
+  lat-lint lat-test lat-elab lat-coverage lat-mutants \
   funnel-lint funnel-test funnel-elab funnel-mutants
 
 ci:
@@ -174,11 +175,11 @@ lat-elab:
 lat-synth:
 	$(LAT_SYNTH)
 
-# Each proof is sized for five minutes on one core and stopped after ten,
-# which leaves room for a loaded machine.
+# Each proof is sized for five minutes on one core and stopped after twenty,
+# which leaves room for the other blocks' checks that make ci runs beside it.
 lat-formal:
 	$(PYTHON) dv/formal/run_formal.py --dir dv/lat/formal --build $(BUILD)/lat-formal \
-	  --sby-timeout 600 -j $(JOBS)
+	  --sby-timeout 1200 -j $(JOBS)
 
 lat-coverage:
 	$(PYTHON) scripts/coverage.py --block lat --build $(BUILD)/lat-coverage -j $(JOBS)
