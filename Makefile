@@ -65,15 +65,16 @@ include tools/tools.mk
 .PHONY: lat-lint lat-test lat-elab lat-synth lat-pnr lat-mutants lat-model lat-coverage lat-formal
 .PHONY: funnel-lint funnel-test funnel-elab funnel-synth funnel-mutants
 
-# The three blocks' checks run side by side, each target with its own build
-# folder and its output kept together. The proofs start first, because they
-# take longest.
+# gz_lat's proofs run first and alone, because their largest proof reached
+# its limit beside other checks. The rest then run side by side, each target
+# with its own build folder and its output kept together.
 CI_JOBS ?= 3
-CI_TARGETS := lat-formal formal lint test elab coverage mutants \
+CI_TARGETS := formal lint test elab coverage mutants \
   lat-lint lat-test lat-elab lat-coverage lat-mutants \
   funnel-lint funnel-test funnel-elab funnel-mutants
 
 ci:
+	$(MAKE) lat-formal
 	$(MAKE) -j$(CI_JOBS) --output-sync=target $(CI_TARGETS)
 
 # LINT
@@ -175,11 +176,11 @@ lat-elab:
 lat-synth:
 	$(LAT_SYNTH)
 
-# Each proof is sized for five minutes on one core and stopped after twenty,
-# which leaves room for the other blocks' checks that make ci runs beside it.
+# Each proof is sized for five minutes on one core and stopped after ten,
+# which leaves room for a loaded machine.
 lat-formal:
 	$(PYTHON) dv/formal/run_formal.py --dir dv/lat/formal --build $(BUILD)/lat-formal \
-	  --sby-timeout 1200 -j $(JOBS)
+	  --sby-timeout 600 -j $(JOBS)
 
 lat-coverage:
 	$(PYTHON) scripts/coverage.py --block lat --build $(BUILD)/lat-coverage -j $(JOBS)

@@ -531,7 +531,7 @@ also run under (20,000 cycles, two seeds, a reset pulse about every 4,096
 cycles). ``make lat-formal`` runs every proof and then
 every harness in the simulator. A failed proof fails the target unless it is
 listed in ``known_issues.txt``, and one that errs, stays undecided or runs
-past twenty minutes always fails it.
+past ten minutes always fails it.
 
 .. list-table::
    :header-rows: 1
