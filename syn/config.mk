@@ -20,4 +20,10 @@ GZ_MACROS = \
   fakeram_256x64 \
   fakeram7_2048x39
 
+# PLACEMENT SEED
+# With the default seed the first detailed route left one M5 spacing
+# violation between two 8-pin nets, and the second pass found no way around
+# it in over 40 minutes. Seed 11 places the block so that it routes clean.
+export OR_SEED = 11
+
 include $(GZ_ROOT)/syn/flow.mk
