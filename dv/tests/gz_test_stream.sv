@@ -566,12 +566,7 @@ class gz_test_stream_reset extends gz_test_stream_base;
   virtual task body();
     gz_stim_random fresh;
     gz_stim_proto proto;
-    bit [31:0] data;
-    bit slverr;
-    int waits;
     int waited;
-    longint release_edge;
-    longint done_edge;
     longint presented;
     int beats;
 
@@ -604,29 +599,7 @@ class gz_test_stream_reset extends gz_test_stream_base;
     vif.dbg_valid = 1'b0;
     vif.rst_n = 1'b0;
     cycles($urandom_range(6, 2));
-    vif.rst_n = 1'b1;
-    release_edge = vif.edges;
-    fork
-      begin
-        env.apb.transfer(1'b1, RegIrqEnable, 32'h0000_5678, 4'hF, data, slverr, waits);
-        done_edge = vif.edges;
-      end
-      begin
-        env.apb.drive_point();
-        env.apb.drive_point();
-        vif.dbg_valid = 1'b1;
-        vif.dbg_data  = {8{$urandom()}};
-        env.apb.drive_point();
-        vif.dbg_valid = 1'b0;
-      end
-    join
-    if (done_edge != release_edge + 3)
-      error($sformatf("APB write after reset completed at edge %0d, expected %0d", done_edge,
-                      release_edge + 3));
-    if (slverr) error("APB write after reset has pslverr");
-    env.bus.enable = 1'b1;
-    arms = 0;
-    model.note_busy(1'b0, 1'b0, 1'b0);
+    release_with_access(32'h0000_5678, "reset");
     read_check(RegIrqEnable);
     read_check(RegUnarmedLo);
     read_check(RegTraceCtrl);

@@ -269,6 +269,41 @@ class gz_test_trace_base extends gz_test;
         axi.bursts.size(), axi.beats_accepted, axi.responses_ok, axi.responses_error,
         axi.max_outstanding);
   endtask
+
+  // Release reset, then an APB write and a sample in the first cycle after the end of reset.
+  task release_with_access(bit [31:0] value, string what);
+    bit [31:0] data;
+    bit slverr;
+    int waits;
+    longint release_edge;
+    longint done_edge;
+
+    vif.rst_n = 1'b1;
+    release_edge = vif.edges;
+    fork
+      begin
+        env.apb.transfer(1'b1, RegIrqEnable, value, 4'hF, data, slverr, waits);
+        done_edge = vif.edges;
+      end
+      begin
+        env.apb.drive_point();
+        env.apb.drive_point();
+        vif.dbg_valid = 1'b1;
+        vif.dbg_data  = {8{$urandom()}};
+        env.apb.drive_point();
+        vif.dbg_valid = 1'b0;
+      end
+    join
+    if (done_edge != release_edge + 3)
+      error($sformatf(
+            "%s: APB write completed at edge %0d, expected %0d", what, done_edge, release_edge + 3
+            ));
+    if (slverr) error($sformatf("%s: APB write after reset has pslverr", what));
+    env.bus.enable = 1'b1;
+    arms = 0;
+    model.note_busy(1'b0, 1'b0, 1'b0);
+  endtask
+
 endclass
 
 // TRACE BASIC
@@ -821,11 +856,6 @@ class gz_test_reset_axi extends gz_test_trace_base;
 
   // Reset, then an APB write and a sample in the first cycle after the end of reset.
   task reset_now(string what);
-    bit [31:0] data;
-    bit slverr;
-    int waits;
-    longint release_edge;
-    longint done_edge;
     bit [31:0] value;
 
     env.bus.enable = 1'b0;
@@ -839,30 +869,7 @@ class gz_test_reset_axi extends gz_test_trace_base;
     if (axi.bursts.size() != 0 || axi.b_current != null)
       error($sformatf("%s: the AXI model kept bursts through reset", what));
 
-    vif.rst_n = 1'b1;
-    release_edge = vif.edges;
-    fork
-      begin
-        env.apb.transfer(1'b1, RegIrqEnable, 32'h0000_1234, 4'hF, data, slverr, waits);
-        done_edge = vif.edges;
-      end
-      begin
-        env.apb.drive_point();
-        env.apb.drive_point();
-        vif.dbg_valid = 1'b1;
-        vif.dbg_data  = {8{$urandom()}};
-        env.apb.drive_point();
-        vif.dbg_valid = 1'b0;
-      end
-    join
-    if (done_edge != release_edge + 3)
-      error($sformatf(
-            "%s: APB write completed at edge %0d, expected %0d", what, done_edge, release_edge + 3
-            ));
-    if (slverr) error($sformatf("%s: APB write after reset has pslverr", what));
-    env.bus.enable = 1'b1;
-    arms = 0;
-    model.note_busy(1'b0, 1'b0, 1'b0);
+    release_with_access(32'h0000_1234, what);
 
     read_check(RegIrqEnable);
     read_check(RegUnarmedLo);
