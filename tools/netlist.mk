@@ -34,3 +34,18 @@ LAT_EQUIV_ARGS = \
   budget=3600
 LAT_EQUIV_SYNTH = tools/equiv.sh $(BUILD)/lat-equiv/synth netlist=$(LAT_SYNTH_NETLIST) $(LAT_EQUIV_ARGS)
 LAT_EQUIV_ROUTED = tools/equiv.sh $(BUILD)/lat-equiv/routed netlist=$(LAT_ROUTED_NETLIST) $(LAT_EQUIV_ARGS)
+
+# TRACE FUNNEL
+# Same proof, with the funnel's file list, its buffer macro and the stages of
+# make funnel-synth (FUNNEL_EQUIV_STAGES for a routed netlist of another run).
+FUNNEL_EQUIV_STAGES ?= $(BUILD)/funnel-synth/stages
+FUNNEL_EQUIV_ARGS = \
+  top=$(FUNNEL_TOP) \
+  filelist=$(FUNNEL_RTL_F) \
+  libs="$(SLOW_LIBS)" \
+  macro_libs="$(FUNNEL_MACRO_LIBS)" \
+  stages=$(FUNNEL_EQUIV_STAGES) \
+  threads=$(JOBS) \
+  budget=3600
+FUNNEL_EQUIV_SYNTH = tools/equiv.sh $(BUILD)/funnel-equiv/synth netlist=$(FUNNEL_SYNTH_NETLIST) $(FUNNEL_EQUIV_ARGS)
+FUNNEL_EQUIV_ROUTED = tools/equiv.sh $(BUILD)/funnel-equiv/routed netlist=$(FUNNEL_ROUTED_NETLIST) $(FUNNEL_EQUIV_ARGS)

@@ -32,3 +32,11 @@ LAT_PNR_REPORTS = $(call pnr_dir,$(LAT_PNR_WORK),reports,$(LAT_TOP))
 LAT_PNR_LOGS = $(call pnr_dir,$(LAT_PNR_WORK),logs,$(LAT_TOP))
 LAT_PNR_OBJECTS = $(call pnr_dir,$(LAT_PNR_WORK),objects,$(LAT_TOP))
 
+
+# TRACE FUNNEL
+FUNNEL_PNR_WORK = $(abspath $(BUILD)/funnel-pnr)
+FUNNEL_PNR_FLOW = $(call pnr_flow,syn/funnel/config.mk,$(BUILD)/funnel-pnr,$(BUILD)/funnel-synth/$(FUNNEL_TOP).v)
+FUNNEL_PNR_RESULTS = $(call pnr_dir,$(FUNNEL_PNR_WORK),results,$(FUNNEL_TOP))
+FUNNEL_PNR_REPORTS = $(call pnr_dir,$(FUNNEL_PNR_WORK),reports,$(FUNNEL_TOP))
+FUNNEL_PNR_LOGS = $(call pnr_dir,$(FUNNEL_PNR_WORK),logs,$(FUNNEL_TOP))
+FUNNEL_PNR_OBJECTS = $(call pnr_dir,$(FUNNEL_PNR_WORK),objects,$(FUNNEL_TOP))
