@@ -63,7 +63,8 @@ include tools/tools.mk
 .PHONY: ci lint lint-verilator lint-slang test elab synth pnr versions clean coverage formal mutants
 .PHONY: gatesim equiv equiv-synth equiv-routed
 .PHONY: lat-lint lat-test lat-elab lat-synth lat-pnr lat-mutants lat-model lat-coverage lat-formal
-.PHONY: funnel-lint funnel-test funnel-elab funnel-synth funnel-mutants
+.PHONY: funnel-lint funnel-test funnel-elab funnel-synth funnel-mutants funnel-coverage funnel-formal
+.PHONY: funnel-pnr funnel-gatesim funnel-equiv funnel-equiv-synth funnel-equiv-routed
 
 # gz_lat's proofs run first and alone, because their largest proof reached
 # its limit beside other checks. The rest then run side by side, each target
@@ -256,6 +257,40 @@ FUNNEL_MUTANT_UNITS ?= in arb cti cap buf regs top
 
 funnel-mutants:
 	$(PYTHON) scripts/mutants.py --block funnel run --units "$(FUNNEL_MUTANT_UNITS)" -j $(JOBS)
+
+funnel-coverage:
+	$(PYTHON) scripts/coverage.py --block funnel --build $(BUILD)/funnel-coverage -j $(JOBS)
+
+# As for gz_lat, each proof is sized for five minutes and stopped after ten.
+funnel-formal:
+	$(PYTHON) dv/formal/run_formal.py --dir dv/funnel/formal --build $(BUILD)/funnel-formal \
+	  --sby-timeout 600 -j $(JOBS)
+
+# As make pnr, from the funnel's own config.mk and constraints in syn/funnel/.
+funnel-pnr: funnel-synth
+	rm -rf $(FUNNEL_PNR_RESULTS) $(FUNNEL_PNR_REPORTS) $(FUNNEL_PNR_LOGS) $(FUNNEL_PNR_OBJECTS)
+	$(FUNNEL_PNR_FLOW)
+	$(PYTHON) scripts/check_pnr.py --results $(FUNNEL_PNR_RESULTS) --reports $(FUNNEL_PNR_REPORTS) \
+	  --logs $(FUNNEL_PNR_LOGS) --top $(FUNNEL_TOP)
+
+# Release checks of the funnel's netlists, as for the monitors and outside
+# make ci.
+FUNNEL_SYNTH_NETLIST := $(BUILD)/funnel-synth/$(FUNNEL_TOP).v
+FUNNEL_ROUTED_NETLIST ?= $(BUILD)/funnel-pnr/results/asap7/$(FUNNEL_TOP)/base/6_final.v
+FUNNEL_GATE_NETLIST := $(if $(filter command line environment%,$(origin GATE_NETLIST)),$(GATE_NETLIST),$(FUNNEL_SYNTH_NETLIST))
+FUNNEL_GATE_TESTS := dv/funnel/gate/tests.txt
+
+funnel-gatesim:
+	$(PYTHON) scripts/gatesim.py --tests $(FUNNEL_GATE_TESTS) --netlist $(FUNNEL_GATE_NETLIST) \
+	  --cells "$(CELL_MODELS)" --out $(BUILD)/funnel-gatesim
+
+funnel-equiv: funnel-equiv-synth funnel-equiv-routed
+
+funnel-equiv-synth:
+	$(FUNNEL_EQUIV_SYNTH)
+
+funnel-equiv-routed:
+	$(FUNNEL_EQUIV_ROUTED)
 
 versions:
 	@verilator --version

@@ -25,8 +25,9 @@ TARGET = 90.0
 COVER_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # GUZHENG-LAT
-# --block lat reads gz_lat's file list, tests and exclusions, and the named
-# cover points of its test plan must each be hit by the model in some test.
+# --block lat or funnel reads that block's file list, tests and exclusions, and
+# the named cover points of its test plan must each be hit by the model in some
+# test.
 PLAN = None
 PLAN_SECTION = "Cover points"
 MODEL_TOPS = ()
@@ -43,6 +44,14 @@ def select_block(block, build=None):
         MODEL_TOPS = ("tb_lat",)
         run_tests.TESTS = ROOT / "dv/lat/tests/tests.txt"
         run_tests.KNOWN = ROOT / "dv/lat/tests/known_issues.txt"
+    if block == "funnel":
+        BUILD = ROOT / "build/funnel-coverage"
+        EXCLUSIONS = ROOT / "dv/funnel/coverage/exclusions.txt"
+        RTL_LIST = "rtl/funnel/gz_funnel.f"
+        PLAN = ROOT / "doc/funnel/test_plan.rst"
+        MODEL_TOPS = ("tb_funnel",)
+        run_tests.TESTS = ROOT / "dv/funnel/tests/tests.txt"
+        run_tests.KNOWN = ROOT / "dv/funnel/tests/known_issues.txt"
     if build:
         BUILD = (ROOT / build).resolve()
 
@@ -266,7 +275,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per test in s")
     parser.add_argument("--only", metavar="PATTERN", help="run tests whose name contains PATTERN")
     parser.add_argument("--report-only", action="store_true", help="merge the .dat files present")
-    parser.add_argument("--block", choices=["ela", "lat"], default="ela")
+    parser.add_argument("--block", choices=["ela", "lat", "funnel"], default="ela")
     parser.add_argument("--build", type=Path, help="build folder, build/coverage by default")
     args = parser.parse_args()
     select_block(args.block, args.build)
