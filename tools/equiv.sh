@@ -65,8 +65,9 @@ if grep -q '^stop' "$work/in/findings.txt"; then
   echo "equivalence: the reference stopped, see $work/in/findings.txt"
   exit 1
 fi
-kinds=$(grep -Eo '^(x|z|undriven|init|latch|full_case|parallel_case|case_equality)\b' \
-  "$work/in/findings.txt" | sort | uniq -c | awk '{printf " %s %s", $2, $1}')
+# A reference without findings is normal, so grep finding nothing is no error.
+kinds=$( (grep -Eo '^(x|z|undriven|init|latch|full_case|parallel_case|case_equality)\b' \
+  "$work/in/findings.txt" || true) | sort | uniq -c | awk '{printf " %s %s", $2, $1}')
 echo "reference findings:${kinds:- none}"
 
 # JOB
