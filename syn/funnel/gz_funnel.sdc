@@ -6,14 +6,26 @@ set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # CHIP CLOCK
-# The ports are timed against a virtual clock whose source latency stands for
-# the insertion delay of the block's own clock tree, as for the monitors. The
-# funnel has not been laid out, so the figure is the monitors' smaller one
-# until a layout of the funnel gives its own.
-set insertion_delay 460
+# The block sits in a balanced chip clock tree, so the registers that send to
+# its inputs and take its outputs are clocked as late as its own registers.
+# The ports are therefore timed against a virtual clock of the same period
+# whose source latency is the insertion delay of the block's own tree, 360 ps
+# at the slow corner (341 to 371 ps by the clock tree report of the first
+# layout, and 296 to 341 ps at the rising edge once routed, the macros the
+# earliest). The latency is given as source latency because a virtual clock
+# has no network of its own. Until the tree is built the same figure stands in
+# as the ideal latency of clk.
+set insertion_delay 360
 create_clock -name clk_virtual -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
 set_clock_latency $insertion_delay [get_clocks clk]
+
+# The one latency serves both corners, while the tree inserts only about
+# 160 to 200 ps at the fast corner, so the outputs need hold buffers there.
+# In the first layout routing left prdata_o 0.2 ps of hold slack at the fast
+# corner. The outputs therefore carry a hold margin of 40 ps for the repair,
+# which the layout drops after global routing, as for the monitors.
+set_clock_uncertainty -hold 40 -from [get_clocks clk] -to [get_clocks clk_virtual]
 
 # PORT BUDGETS
 # The logic outside the block takes a fifth of the period on each side.
