@@ -11,10 +11,11 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # The ports are therefore timed against a virtual clock of the same period
 # whose source latency is the insertion delay of the block's own tree, 360 ps
 # at the slow corner (341 to 371 ps by the clock tree report of the first
-# layout, and 296 to 341 ps at the rising edge once routed, the macros the
-# earliest). The latency is given as source latency because a virtual clock
-# has no network of its own. Until the tree is built the same figure stands in
-# as the ideal latency of clk.
+# layout). The layout with this figure built its tree at 356 to 363 ps. Once
+# routed, the rising edge reached the sinks at 296 to 341 ps and 287 to 320 ps
+# in these two layouts, the macros the earliest. The latency is given as source
+# latency because a virtual clock has no network of its own. Until the tree is
+# built the same figure stands in as the ideal latency of clk.
 set insertion_delay 360
 create_clock -name clk_virtual -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
