@@ -11,7 +11,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(GZ_ROOT)/syn/funnel/gz_funnel.sdc
 
 # MACROS
-# The trace buffer holds eight banks of this macro in the default build.
+# The default build places eight of these, two banks four macros wide.
 GZ_MACROS = fakeram7_2048x39
 
 include $(GZ_ROOT)/syn/flow.mk
