@@ -24,15 +24,21 @@ module tb_funnel
 
   assign src_data = bus.src_data[Inputs-1:0];
 
-  // FUNNEL_IDEAL puts the model's stand-in in place of the design.
+  // FUNNEL_IDEAL puts the model's stand-in in place of the design. A netlist
+  // (GZ_NETLIST) has no parameters and keeps the default build.
 `ifdef FUNNEL_IDEAL
   tb_funnel_ideal #(
-`else
-  gz_funnel #(
-`endif
       .Inputs (Inputs),
       .Entries(Entries)
   ) dut (
+`elsif GZ_NETLIST
+  gz_funnel dut (
+`else
+  gz_funnel #(
+      .Inputs (Inputs),
+      .Entries(Entries)
+  ) dut (
+`endif
       .clk_i         (clk),
       .rst_ni        (bus.rst_n),
       .src_valid_i   (bus.src_valid[Inputs-1:0]),
