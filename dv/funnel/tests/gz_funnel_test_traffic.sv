@@ -384,9 +384,11 @@ class fun_test_traffic extends fun_test;
   endtask
 
   virtual task body();
+    int captures;
+    if (!$value$plusargs("captures=%d", captures)) captures = 6;
     case (name)
       "top_smoke": smoke();
-      "top_random": random_captures(6, 1'b0);
+      "top_random": random_captures(captures, 1'b0);
       "top_bursts": random_captures(4, 1'b1);
       "top_one_input": one_input();
       "top_enables": enables();
