@@ -326,6 +326,7 @@ package gz_funnel_model_pkg;
 
     // APB and fetch
     bit apb_wait;       // the last cycle was an access cycle without pready
+    bit apb_done;       // a transfer completed in the last cycle
     int fetch_phase;    // 0 idle, 1 bank read due, 2 bank read delayed, 3 load due, 4 done
     int fetch_index;
     fun_entry_t fetch_data;
@@ -431,6 +432,7 @@ package gz_funnel_model_pkg;
       halt_q = '0;
       trig_q = 1'b0;
       apb_wait = 1'b0;
+      apb_done = 1'b0;
       fetch_phase = 0;
       ts = 0;
     endfunction
@@ -657,6 +659,7 @@ package gz_funnel_model_pkg;
       bit [7:0] irq_set;
       bit [7:0] irq_clear;
       int lost;
+      bit popped;
       fun_fire fire;
       fun_fire effect;
       bit capture_now;
@@ -718,6 +721,7 @@ package gz_funnel_model_pkg;
       irq_set = '0;
       irq_clear = '0;
       lost = 0;
+      popped = 1'b0;
 
       // APB TRANSFER
       // The design's pready decides completion, so one wrong wait state does
@@ -740,6 +744,8 @@ package gz_funnel_model_pkg;
         pulse_chans = word[11:8];
       end
       if (complete && cur_err) fun_cov::hit("apb_slverr");
+      if (apb_done && s.psel && !s.penable) fun_cov::hit("apb_back_to_back");
+      apb_done = complete;
       if (complete && s.pwrite && addr == RegCmd && cur_err && state0 != StArmed &&
           state0 != StPost && busy() && ((s.pwdata & strobe_mask(s.pstrb)) == 32'd1))
         fun_cov::hit("arm_refused_busy");
@@ -769,6 +775,7 @@ package gz_funnel_model_pkg;
         if (fifo) begin
           level--;
           granted_level--;
+          popped = 1'b1;
         end
         fetch_phase = 4;
       end
@@ -839,6 +846,7 @@ package gz_funnel_model_pkg;
           if (halt_rise) fun_cov::hit("event_halt");
           if (cmd_arm) fun_cov::hit("event_at_arm_edge");
           if (cmd_pulse) fun_cov::hit("event_pulse");
+          if ($countones(rises) == inputs && halt_rise && cmd_pulse) fun_cov::hit("event_every_source");
         end
         trig_prev = s.mon_trig & input_mask;
         halt_prev = s.halt;
@@ -919,6 +927,7 @@ package gz_funnel_model_pkg;
         granted.rec[127:80] = 48'(granted_count + 1);
         stop_pending = 1'b0;
         fun_cov::hit("grant_stop");
+        if (stop_reason == StopFull && popped) fun_cov::hit("grant_stop_full_at_pop");
       end else if ((state0 == StArmed || state0 == StPost) &&
                    (!fifo || granted0 + (cap_granted0 ? 1 : 2) < entries)) begin
         for (int i = 1; i <= inputs + 1; i++) begin

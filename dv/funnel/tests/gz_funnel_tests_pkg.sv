@@ -10,6 +10,7 @@ package gz_funnel_tests_pkg;
   `include "gz_funnel_test_reset.sv"
   `include "gz_funnel_test_regs.sv"
   `include "gz_funnel_test_review.sv"
+  `include "gz_funnel_test_cover.sv"
 
   class fun_test_factory;
     static function fun_test create(string name, virtual gz_funnel_if vif, int inputs, int entries);
@@ -34,6 +35,10 @@ package gz_funnel_tests_pkg;
       end
       if (name == "top_regs") begin
         fun_test_regs test = new(name, vif, inputs, entries);
+        return test;
+      end
+      if (name inside {"top_every_source", "top_full_stop_pop"}) begin
+        fun_test_cover test = new(name, vif, inputs, entries);
         return test;
       end
       if (name.substr(0, 11) == "top_review_f") begin
