@@ -168,6 +168,15 @@ Tests
    * - ``top_trig_reset``
      - triggers and ``halt_i`` high before, during and right after reset,
        each an event at the first edge after the end of reset
+   * - ``top_every_source``
+     - every input and ``halt_i`` rising at the edge that completes a PULSE
+       write, so that every source has an event at one effect edge, with
+       and without a capture trigger among them
+   * - ``top_full_stop_pop``
+     - one input filling a FIFO with stop-when-full, and a single pop whose
+       load comes at the edge that grants STOP. The pop is swept over the
+       grants ahead of the stop, with and without a capture record mid-fill,
+       and only the capture that meets it is read out
    * - ``top_review_f1`` to ``top_review_f8``
      - the rows of the design review (F5 is the system test
        ``sys_tree_f5``), see below
@@ -202,9 +211,10 @@ The review tests are directed:
 Results
 -------
 
-``make funnel-test TEST_ARGS="--only top_"`` ran the 65 top-level rows of
-the funnel test table, on Verilator and on the team simulator, and all of
-them passed. The measured figures below come from that run, on Verilator.
+``make funnel-test`` ran the 143 rows of the funnel test table, the 69
+top-level rows among them, on Verilator and on the team simulator, and all
+of them passed. The measured figures below come from that run, on
+Verilator.
 The team simulator runs the default build of ``top_all_busy``,
 ``top_latency`` and ``top_review_f7`` too; its random stream differs, so
 where its figure differs the table gives it in parentheses.
@@ -267,7 +277,8 @@ never hit.
        ``capture_ahead_of_queue``, ``capture_at_start_grant``
    * - Stops
      - ``stop_post``, ``stop_post_zero``, ``stop_disarm``, ``stop_full``,
-       ``stop_reasons_meet``, ``capture_at_disarm``, ``capture_at_full``
+       ``stop_reasons_meet``, ``capture_at_disarm``, ``capture_at_full``,
+       ``grant_stop_full_at_pop``
    * - Run control
      - ``arm_circular``, ``arm_fifo``, ``arm_fifo_stop_full``,
        ``arm_with_old_records``, ``arm_refused_busy``, ``arm_at_stop_write``
@@ -278,10 +289,93 @@ never hit.
      - ``trig_raised``, ``trig_merged``, ``trig_merged_at_fall``,
        ``trig_several_one_edge``, ``trig_all_inputs_one_edge``,
        ``event_halt``, ``event_pulse``, ``event_at_arm_edge``,
-       ``trig_rec_lost_full_queue``, ``trig_rec_lost_emptied``
+       ``event_every_source``, ``trig_rec_lost_full_queue``,
+       ``trig_rec_lost_emptied``
    * - Registers and reset
-     - ``apb_slverr``, ``irq_set_beats_clear``, ``irq_level``,
-       ``clear_with_count``, ``apb_first_cycle_after_reset``
+     - ``apb_slverr``, ``apb_back_to_back``, ``irq_set_beats_clear``,
+       ``irq_level``, ``clear_with_count``, ``apb_first_cycle_after_reset``
+
+Coverage
+--------
+
+``make funnel-coverage`` builds every Verilator testbench of
+``dv/funnel/tests/tests.txt`` with line and cover-point coverage, runs its
+Verilator rows (unit, system and top-level) and merges the results with
+``verilator_coverage``. Lines and branches are counted only in the files of
+``rtl/funnel/gz_funnel.f``, which include the RAM wrapper and the reset
+synchronizer. Verilator counts statements in processes, so a continuous
+assignment has no line of its own. The report,
+``build/funnel-coverage/report.txt``, gives lines and branches per file, the
+RTL cover points, the points of Cover points and every uncovered line, and
+the annotated sources are written beside it. The test-plan points are summed
+over the ``cover:`` lines that the model prints at the end of every
+``tb_funnel`` test.
+
+The run fails below 90% of lines or of branches, on an RTL cover point or a
+test-plan point that was never hit, on a cover line that cannot be parsed or
+a top-level test that prints none, on a failed test that is not a known
+issue, on a test that wrote no data, on a missing exclusions file and when a
+source changed during the run. ``make ci`` runs it.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/funnel/coverage/exclusions.txt`` lists what is left out of the count,
+each entry with its reason. No line or branch is excluded. Two RTL cover
+points are, because no stimulus can hit them:
+
+- ``c_back_to_back`` of the register file asks for an access cycle in the
+  cycle after a completed transfer. APB4 starts every transfer with a setup
+  cycle, so a compliant manager never produces it. The test-plan point
+  ``apb_back_to_back`` counts what was meant instead, a setup cycle right
+  after a completed transfer.
+- ``c_every_place`` of the trigger-record queue asks for all ``Inputs`` + 4
+  places to be written at one edge, but one edge has at most ``Inputs`` + 2
+  events. A full queue is covered by ``c_full_pop``.
+
+Figures
+~~~~~~~
+
+The last ``make funnel-coverage`` ran 98 Verilator rows and measured 99.4%
+of lines (665 of 669) and 99.0% of branches (202 of 204). Every RTL cover
+point that is not excluded was hit, and so was each of the 44 test-plan
+points. With ``JOBS=3`` and an empty build folder the run took 6 minutes
+16 seconds on a shared machine.
+
+The RTL points ``c_every_source`` and ``c_full_stop_free`` were first hit by
+the unit testbenches alone. The tests ``top_every_source`` and
+``top_full_stop_pop`` reach them at the top level, and the model counts them
+as ``event_every_source`` (every input, ``halt_i`` and PULSE at one sampling
+edge) and ``grant_stop_full_at_pop`` (a pop frees an entry at the edge that
+grants the STOP of a full stop).
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+     - What is missed
+   * - ``gz_funnel_cti.sv``
+     - 97.2%
+     - 94.1%
+     - lines 94 to 98, the two arms of ``source_number`` that return the
+       numbers of ``halt_i`` and PULSE. ``EVENTS_HALT``, ``EVENTS_PULSE``
+       and the source field of every TRIGGER record need both arms, and the
+       model checks them, but Verilator 5.052 counts no hit on an arm that
+       ends in ``return``. A small function of the same form, called in a
+       loop, showed zero on such an arm although its result depended on it.
+       The lines are left in as misses
+   * - every other file
+     - 100%
+     - 100%
+     -
+
+A run over the top-level rows alone
+(``scripts/coverage.py --block funnel --only top_``) missed, beyond these lines, only the saturation of ``TAKEN``
+and ``TRIG_REC_LOST`` (one branch each, and ``c_taken_full``), which the
+top level cannot reach (see Not tested). The unit testbenches of the input
+port and the cross-trigger matrix preset those counters and reach it.
 
 Not tested
 ----------
