@@ -1,5 +1,4 @@
-+incdir+rtl
-rtl/funnel/gz_funnel_pkg.sv
+-f dv/funnel/unit/tb_funnel_unit.f
 rtl/funnel/gz_funnel_arb.sv
 dv/funnel/unit/arb/tb_funnel_arb_bench.sv
 dv/funnel/unit/arb/tb_funnel_arb.sv

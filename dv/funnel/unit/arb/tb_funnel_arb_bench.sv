@@ -10,7 +10,6 @@ module tb_funnel_arb_bench
 );
 
   localparam int Reqs = Inputs + 1;
-  localparam int MaxReports = 20;
 
   // Grant kinds of the model
   localparam int GrantNone = 0;
@@ -71,14 +70,15 @@ module tb_funnel_arb_bench
       .wr_entry_o   (wr_entry)
   );
 
+  // ERRORS
+  tb_funnel_unit_pkg::bench_log #(EntryW) report = new($sformatf("Inputs=%0d", Inputs));
+
   // MODEL
   // The entry formats are written out bit by bit from the specification,
   // without the package's record types.
   int                 last_exp = Reqs - 1;  // requester granted last
   logic               wr_valid_exp = 1'b0;
   logic [EntryW-1:0]  wr_entry_exp = '0;
-  int                 errors = 0;
-  int                 reports = 0;
   bit                 reset_seen = 1'b0;
 
   int                 grant_log[$];  // ordinary grants in order, for the directed cases
@@ -86,20 +86,6 @@ module tb_funnel_arb_bench
   int                 seen_wrap = 0;
   int                 seen_blocked = 0;
   int                 seen_closed = 0;
-
-  task automatic fail(string what);
-    errors++;
-    if (reports < MaxReports) begin
-      $error("Inputs=%0d: %s", Inputs, what);
-      reports++;
-    end
-  endtask
-
-  task automatic check(string what, logic [EntryW-1:0] got, logic [EntryW-1:0] expected);
-    if (got !== expected) begin
-      fail($sformatf("%s: got %0h, expected %0h", what, got, expected));
-    end
-  endtask
 
   function automatic logic [Reqs-1:0] requests();
     return {queue_valid, in_req};
@@ -139,7 +125,7 @@ module tb_funnel_arb_bench
     if (!rst_n) begin
       last_exp = Reqs - 1;
       wr_valid_exp = 1'b0;
-      if (reset_seen) check("wr_valid_o in reset", EntryW'(wr_valid), '0);
+      if (reset_seen) report.check("wr_valid_o in reset", EntryW'(wr_valid), '0);
       reset_seen = 1'b1;
     end else begin
       int                kind;
@@ -162,16 +148,16 @@ module tb_funnel_arb_bench
       if (winner >= 0 && winner < Inputs) in_grant_exp[winner] = 1'b1;
       if (winner == Inputs) pop_exp = 1'b1;
 
-      check("start_grant_o", EntryW'(start_grant), EntryW'(kind == GrantStart));
-      check("cap_grant_o", EntryW'(cap_grant), EntryW'(kind == GrantCap));
-      check("stop_grant_o", EntryW'(stop_grant), EntryW'(kind == GrantStop));
-      check("ord_grant_o", EntryW'(ord_grant), EntryW'(kind == GrantOrd));
-      check("in_grant_o", EntryW'(in_grant), EntryW'(in_grant_exp));
-      check("queue_pop_o", EntryW'(queue_pop), EntryW'(pop_exp));
+      report.check("start_grant_o", EntryW'(start_grant), EntryW'(kind == GrantStart));
+      report.check("cap_grant_o", EntryW'(cap_grant), EntryW'(kind == GrantCap));
+      report.check("stop_grant_o", EntryW'(stop_grant), EntryW'(kind == GrantStop));
+      report.check("ord_grant_o", EntryW'(ord_grant), EntryW'(kind == GrantOrd));
+      report.check("in_grant_o", EntryW'(in_grant), EntryW'(in_grant_exp));
+      report.check("queue_pop_o", EntryW'(queue_pop), EntryW'(pop_exp));
 
       // write register, loaded in the cycle before
-      check("wr_valid_o", EntryW'(wr_valid), EntryW'(wr_valid_exp));
-      if (wr_valid_exp) check("wr_entry_o", wr_entry, wr_entry_exp);
+      report.check("wr_valid_o", EntryW'(wr_valid), EntryW'(wr_valid_exp));
+      if (wr_valid_exp) report.check("wr_entry_o", wr_entry, wr_entry_exp);
 
       // counts of what was reached
       kind_count[kind]++;
@@ -248,11 +234,12 @@ module tb_funnel_arb_bench
 
   task automatic expect_log(string what, int expected[$]);
     if (grant_log.size() != expected.size()) begin
-      fail($sformatf("%s: %0d grants, expected %0d", what, grant_log.size(), expected.size()));
+      report.fail($sformatf("%s: %0d grants, expected %0d", what, grant_log.size(),
+                            expected.size()));
     end else begin
       for (int i = 0; i < expected.size(); i++) begin
         if (grant_log[i] != expected[i]) begin
-          fail($sformatf("%s: grant %0d went to %0d, expected %0d", what, i, grant_log[i],
+          report.fail($sformatf("%s: grant %0d went to %0d, expected %0d", what, i, grant_log[i],
                          expected[i]));
         end
       end
@@ -371,14 +358,14 @@ module tb_funnel_arb_bench
       stop_pend = 1'b0;
       open = 1'b0;
       @(negedge clk_i);
-      check("no grant while closed", EntryW'(ord_grant), 0);
+      report.check("no grant while closed", EntryW'(ord_grant), 0);
     end
     cycle('1, 1'b1);
     expected.push_back(1);
     settle_keep();
     expect_log("funnel records first", expected);
     if (kind_count[GrantStart] < 2 || kind_count[GrantCap] < 2 || kind_count[GrantStop] < 2) begin
-      fail("funnel records not granted");
+      report.fail("funnel records not granted");
     end
   endtask
 
@@ -395,7 +382,9 @@ module tb_funnel_arb_bench
       for (int r = 0; r < Reqs; r++) count[r] = 0;
       for (int i = w; i < w + Reqs; i++) count[grant_log[i]]++;
       for (int r = 0; r < Reqs; r++) begin
-        if (count[r] != 1) fail($sformatf("window %0d granted %0d %0d times", w, r, count[r]));
+        if (count[r] != 1) begin
+          report.fail($sformatf("window %0d granted %0d %0d times", w, r, count[r]));
+        end
       end
     end
     grant_log.delete();
@@ -452,13 +441,13 @@ module tb_funnel_arb_bench
     reset_dut();
     random_run(cycles / 2);
 
-    if (seen_wrap == 0) fail("the round robin never wrapped");
-    if (seen_blocked == 0) fail("no funnel record ahead of a requester");
-    if (seen_closed == 0) fail("no request while closed");
+    if (seen_wrap == 0) report.fail("the round robin never wrapped");
+    if (seen_blocked == 0) report.fail("no funnel record ahead of a requester");
+    if (seen_closed == 0) report.fail("no request while closed");
     $display("Inputs=%0d: %0d errors; grants START %0d, capture %0d, STOP %0d, ordinary %0d",
-             Inputs, errors, kind_count[GrantStart], kind_count[GrantCap], kind_count[GrantStop],
-             kind_count[GrantOrd]);
-    errors_o = errors;
+             Inputs, report.errors, kind_count[GrantStart], kind_count[GrantCap],
+             kind_count[GrantStop], kind_count[GrantOrd]);
+    errors_o = report.errors;
     done_o   = 1'b1;
   end
 

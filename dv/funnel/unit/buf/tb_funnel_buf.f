@@ -1,5 +1,4 @@
-+incdir+rtl
-rtl/funnel/gz_funnel_pkg.sv
+-f dv/funnel/unit/tb_funnel_unit.f
 rtl/common/gz_ram_1p.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/funnel/gz_funnel_buf.sv

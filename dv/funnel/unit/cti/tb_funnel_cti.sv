@@ -1118,19 +1118,13 @@ module tb_funnel_cti #(
         && (n_captures == 0 || n_capture_choice == 0 || n_merges == 0 || n_clear_hit == 0
             || n_all_sources == 0 || n_flush == 0))
       fail("random run did not reach every case");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    tb_funnel_unit_pkg::finish_test(errors);
   end
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: %0d cycles", WatchdogCycles);
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
+  tb_funnel_watchdog #(
+      .Cycles(WatchdogCycles)
+  ) u_watchdog (
+      .clk_i(clk)
+  );
 
 endmodule

@@ -1,5 +1,4 @@
-+incdir+rtl
-rtl/funnel/gz_funnel_pkg.sv
+-f dv/funnel/unit/tb_funnel_unit.f
 rtl/funnel/gz_funnel_in.sv
 dv/funnel/unit/in/tb_funnel_in_bench.sv
 dv/funnel/unit/in/tb_funnel_in.sv

@@ -10,7 +10,6 @@ module tb_funnel_in_bench
 );
 
   localparam logic [CountW-1:0] TakenMax = {CountW{1'b1}};
-  localparam int MaxReports = 20;
 
   // DUT
   logic                        rst_n = 1'b0;
@@ -46,6 +45,9 @@ module tb_funnel_in_bench
       .taken_o      (taken)
   );
 
+  // ERRORS
+  tb_funnel_unit_pkg::bench_log #(RecW) report = new($sformatf("Inputs=%0d", Inputs));
+
   // MODEL
   // Updated at every edge from the inputs of the cycle before it. The skid
   // buffer of an input is a queue of records with their old flags.
@@ -60,8 +62,6 @@ module tb_funnel_in_bench
   logic [Inputs-1:0] fired = '0;  // taken at the last edge
   logic [Inputs-1:0] last_grant = '0;
   logic              last_clear = 1'b0;
-  int                errors = 0;
-  int                reports = 0;
   bit                reset_seen = 1'b0;  // the flops have seen a clock edge in reset
 
   // Events seen, so the random run can show that it reached each rule
@@ -72,31 +72,19 @@ module tb_funnel_in_bench
   int                seen_counting_read = 0;
   int                seen_arm_held = 0;
 
-  task automatic fail(string what);
-    errors++;
-    if (reports < MaxReports) begin
-      $error("Inputs=%0d: %s", Inputs, what);
-      reports++;
-    end
-  endtask
-
-  task automatic check(string what, logic [RecW-1:0] got, logic [RecW-1:0] expected);
-    if (got !== expected) begin
-      fail($sformatf("%s: got %0h, expected %0h", what, got, expected));
-    end
-  endtask
-
   task automatic check_outputs();
     for (int n = 0; n < Inputs; n++) begin
-      check($sformatf("src_ready_o[%0d]", n), RecW'(src_ready[n]), RecW'(ready_exp[n]));
-      check($sformatf("req_o[%0d]", n), RecW'(req[n]), RecW'(skid_exp[n].size() != 0));
+      report.check($sformatf("src_ready_o[%0d]", n), RecW'(src_ready[n]), RecW'(ready_exp[n]));
+      report.check($sformatf("req_o[%0d]", n), RecW'(req[n]), RecW'(skid_exp[n].size() != 0));
       if (skid_exp[n].size() != 0) begin
-        check($sformatf("head_o[%0d]", n), head[n], skid_exp[n][0].data);
-        check($sformatf("head_old_o[%0d]", n), RecW'(head_old[n]), RecW'(skid_exp[n][0].old));
+        report.check($sformatf("head_o[%0d]", n), head[n], skid_exp[n][0].data);
+        report.check($sformatf("head_old_o[%0d]", n), RecW'(head_old[n]),
+                     RecW'(skid_exp[n][0].old));
       end
     end
     if (int'(taken_index) < Inputs) begin
-      check($sformatf("taken_o[%0d]", taken_index), RecW'(taken), RecW'(taken_exp[taken_index]));
+      report.check($sformatf("taken_o[%0d]", taken_index), RecW'(taken),
+                   RecW'(taken_exp[taken_index]));
     end
   endtask
 
@@ -111,8 +99,8 @@ module tb_funnel_in_bench
       last_grant = '0;
       last_clear = 1'b0;
       if (reset_seen) begin
-        check("src_ready_o in reset", RecW'(src_ready), '0);
-        check("req_o in reset", RecW'(req), '0);
+        report.check("src_ready_o in reset", RecW'(src_ready), '0);
+        report.check("req_o in reset", RecW'(req), '0);
       end
       reset_seen = 1'b1;
     end else begin
@@ -130,7 +118,7 @@ module tb_funnel_in_bench
         end
         if (grant[n]) begin
           if (skid_exp[n].size() == 0) begin
-            fail($sformatf("testbench granted empty input %0d", n));
+            report.fail($sformatf("testbench granted empty input %0d", n));
           end else begin
             if (skid_exp[n][0].old) seen_old++;
             void'(skid_exp[n].pop_front());
@@ -140,7 +128,7 @@ module tb_funnel_in_bench
           skid_exp[n].push_back({1'b0, src_data[n]});
           if (grant[n]) seen_push_pop++;
         end
-        if (skid_exp[n].size() > 2) fail($sformatf("input %0d took a third record", n));
+        if (skid_exp[n].size() > 2) report.fail($sformatf("input %0d took a third record", n));
         if (skid_exp[n].size() == 2) seen_full++;
         ready_exp[n] = take_en[n] && skid_exp[n].size() <= 1;
 
@@ -243,16 +231,16 @@ module tb_funnel_in_bench
     offer('1);
     repeat (3) begin
       @(negedge clk_i);
-      check("ready in reset", RecW'(src_ready), '0);
-      check("req in reset", RecW'(req), '0);
+      report.check("ready in reset", RecW'(src_ready), '0);
+      report.check("req in reset", RecW'(req), '0);
     end
     rst_n = 1'b1;
-    check("ready in the first cycle after reset", RecW'(src_ready), '0);
+    report.check("ready in the first cycle after reset", RecW'(src_ready), '0);
     @(negedge clk_i);
-    check("ready one edge after reset", RecW'(src_ready), RecW'({Inputs{1'b1}}));
-    check("req one edge after reset", RecW'(req), '0);
+    report.check("ready one edge after reset", RecW'(src_ready), RecW'({Inputs{1'b1}}));
+    report.check("req one edge after reset", RecW'(req), '0);
     @(negedge clk_i);
-    check("req two edges after reset", RecW'(req), RecW'({Inputs{1'b1}}));
+    report.check("req two edges after reset", RecW'(req), RecW'({Inputs{1'b1}}));
     drain();
   endtask
 
@@ -267,12 +255,14 @@ module tb_funnel_in_bench
       offer(Inputs'(1));
       grant = held_mask() & Inputs'(1);
       if (i >= 2) begin
-        check("streaming ready", RecW'(src_ready[0]), 1);
-        check("streaming req", RecW'(req[0]), 1);
+        report.check("streaming ready", RecW'(src_ready[0]), 1);
+        report.check("streaming req", RecW'(req[0]), 1);
       end
       if (fired[0]) taken_before++;
     end
-    if (taken_before < 22) fail($sformatf("stream took %0d records in 24 cycles", taken_before));
+    if (taken_before < 22) begin
+      report.fail($sformatf("stream took %0d records in 24 cycles", taken_before));
+    end
     drain();
   endtask
 
@@ -286,19 +276,19 @@ module tb_funnel_in_bench
       offer('1);
       grant = '0;
     end
-    check("ready of full buffers", RecW'(src_ready), '0);
+    report.check("ready of full buffers", RecW'(src_ready), '0);
     for (int n = 0; n < Inputs; n++) begin
-      check("two held", RecW'(skid_exp[n].size()), 2);
+      report.check("two held", RecW'(skid_exp[n].size()), 2);
     end
     k = $urandom_range(Inputs - 1);
     grant = Inputs'(1) << k;
     @(negedge clk_i);
     offer('1);
     grant = '0;
-    check("ready after the pop", RecW'(src_ready), RecW'(Inputs'(1) << k));
+    report.check("ready after the pop", RecW'(src_ready), RecW'(Inputs'(1) << k));
     @(negedge clk_i);
     offer('1);
-    check("ready after the refill", RecW'(src_ready), '0);
+    report.check("ready after the refill", RecW'(src_ready), '0);
     drain();
   endtask
 
@@ -311,14 +301,14 @@ module tb_funnel_in_bench
     take_en = '0;
     @(negedge clk_i);
     offer('1);
-    check("ready one edge after the enable falls", RecW'(src_ready), '0);
-    check("one record held", RecW'(req), RecW'({Inputs{1'b1}}));
+    report.check("ready one edge after the enable falls", RecW'(src_ready), '0);
+    report.check("one record held", RecW'(req), RecW'({Inputs{1'b1}}));
     for (int i = 0; i < 6; i++) begin
       @(negedge clk_i);
       offer('1);
-      check("no ready without the enable", RecW'(src_ready), '0);
+      report.check("no ready without the enable", RecW'(src_ready), '0);
     end
-    check("records kept", RecW'(req), RecW'({Inputs{1'b1}}));
+    report.check("records kept", RecW'(req), RecW'({Inputs{1'b1}}));
     drain();
     offer('0);
   endtask
@@ -336,11 +326,11 @@ module tb_funnel_in_bench
     offer('1);
     @(negedge clk_i);
     offer('1);
-    check("ready low before ARM", RecW'(src_ready), '0);
+    report.check("ready low before ARM", RecW'(src_ready), '0);
     arm = 1'b1;
     @(negedge clk_i);
     arm = 1'b0;
-    check("heads old after ARM", RecW'(head_old), RecW'({Inputs{1'b1}}));
+    report.check("heads old after ARM", RecW'(head_old), RecW'({Inputs{1'b1}}));
     take_en = '1;
     for (int i = 0; i < 4 * Inputs; i++) begin
       @(negedge clk_i);
@@ -377,17 +367,17 @@ module tb_funnel_in_bench
     @(negedge clk_i);
     grant = '0;
     clear = 1'b0;
-    check("count of a grant at the CLEAR edge", RecW'(taken), 0);
+    report.check("count of a grant at the CLEAR edge", RecW'(taken), 0);
     // clear at the edge after a grant
     wait_held(k);
     grant = Inputs'(1) << k;
     @(negedge clk_i);
     grant = '0;
-    check("count before CLEAR", RecW'(taken), 1);
+    report.check("count before CLEAR", RecW'(taken), 1);
     clear = 1'b1;
     @(negedge clk_i);
     clear = 1'b0;
-    check("count after CLEAR", RecW'(taken), 0);
+    report.check("count after CLEAR", RecW'(taken), 0);
     drain();
   endtask
 
@@ -398,7 +388,7 @@ module tb_funnel_in_bench
       grant = '0;
       clear = 1'b0;
     end
-    if (skid_exp[k].size() == 0) fail($sformatf("input %0d never filled", k));
+    if (skid_exp[k].size() == 0) report.fail($sformatf("input %0d never filled", k));
   endtask
 
   // TAKEN saturates at 2^48 - 1. The counters are set close to it, with their
@@ -430,7 +420,7 @@ module tb_funnel_in_bench
       taken_index = InputW'(k);
       if (i % 2 == 0) taken_index = InputW'($urandom_range(Inputs - 1));
     end
-    check("saturated count", RecW'(taken_exp[k]), RecW'(TakenMax));
+    report.check("saturated count", RecW'(taken_exp[k]), RecW'(TakenMax));
     drain();
     clear = 1'b1;
     idle();
@@ -480,19 +470,19 @@ module tb_funnel_in_bench
     take_en = '1;
     random_run(50);
     reset_dut();
-    check("req after reset", RecW'(req), '0);
+    report.check("req after reset", RecW'(req), '0);
     random_run(cycles / 2);
     drain();
 
-    if (seen_push_pop == 0) fail("no take and grant at one edge");
-    if (seen_full == 0) fail("no skid buffer held two records");
-    if (seen_old == 0) fail("no old record granted");
-    if (seen_clear_grant == 0) fail("no CLEAR at a grant edge");
-    if (seen_counting_read == 0) fail("no TAKEN read in the cycle after its grant");
-    if (seen_arm_held == 0) fail("no ARM with records held");
+    if (seen_push_pop == 0) report.fail("no take and grant at one edge");
+    if (seen_full == 0) report.fail("no skid buffer held two records");
+    if (seen_old == 0) report.fail("no old record granted");
+    if (seen_clear_grant == 0) report.fail("no CLEAR at a grant edge");
+    if (seen_counting_read == 0) report.fail("no TAKEN read in the cycle after its grant");
+    if (seen_arm_held == 0) report.fail("no ARM with records held");
     $display("Inputs=%0d: %0d errors; take and grant %0d, full %0d, old %0d, counts read early %0d",
-             Inputs, errors, seen_push_pop, seen_full, seen_old, seen_counting_read);
-    errors_o = errors;
+             Inputs, report.errors, seen_push_pop, seen_full, seen_old, seen_counting_read);
+    errors_o = report.errors;
     done_o   = 1'b1;
   end
 

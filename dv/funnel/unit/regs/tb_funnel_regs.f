@@ -1,4 +1,3 @@
-+incdir+rtl
-rtl/funnel/gz_funnel_pkg.sv
+-f dv/funnel/unit/tb_funnel_unit.f
 rtl/funnel/gz_funnel_regs.sv
 dv/funnel/unit/regs/tb_funnel_regs.sv

@@ -634,15 +634,11 @@ module tb_funnel_regs;
     end
   endtask
 
-  // WATCHDOG
-  initial begin
-    int unsigned max_cycles;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
-    repeat (max_cycles) @(posedge clk);
-    $error("watchdog: %0d cycles", max_cycles);
-    $display("TEST FAILED");
-    $finish;
-  end
+  tb_funnel_watchdog #(
+      .Cycles(400000)
+  ) u_watchdog (
+      .clk_i(clk)
+  );
 
   // RANDOM ENVIRONMENT
   // Status, fetch_ok, interrupt inputs and counters change shortly after a
@@ -1231,9 +1227,7 @@ module tb_funnel_regs;
     check("model saw ARMs", arms > 10, 1'b1);
     check("model saw fetch reads", fetches_done > 100, 1'b1);
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    tb_funnel_unit_pkg::finish_test(errors);
   end
 
 endmodule
