@@ -6,6 +6,7 @@ module tb_funnel_buf #(
 
   localparam int unsigned AddrW = $clog2(Entries);
   localparam int Watchdog = 2_000_000;
+  localparam int CheckW = EntryW;
 
   typedef enum int {
     ReadIdle,
@@ -14,13 +15,7 @@ module tb_funnel_buf #(
     ReadDone
   } read_stage_e;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cyc = 0;
-  int   errors = 0;
-  logic checking = 1'b0;
-
-  always #5 clk = !clk;
+`include "tb_funnel_cycle.svh"
 
   // DUT
   logic             wr_valid;
@@ -190,51 +185,11 @@ module tb_funnel_buf #(
     end
   endtask
 
-  // CHECKS
-  task automatic check(string what, logic [EntryW-1:0] seen, logic [EntryW-1:0] expected);
-    if (seen !== expected) begin
-      errors++;
-      if (errors <= 20) begin
-        $display("ERROR cycle %0d: %s: seen %0h, expected %0h", cyc, what, seen, expected);
-      end
-    end
-  endtask
-
-  task automatic expect_true(string what, logic cond);
-    check(what, EntryW'(cond), EntryW'(1));
-  endtask
-
+  // CHECKS OF A CYCLE
   task automatic check_cycle();
     check("rd_load", EntryW'(rd_load), EntryW'(stage == ReadLoad));
     check("rd_done", EntryW'(rd_done), EntryW'(stage == ReadDone));
     check("hold", hold, hold_exp);
-  endtask
-
-  // CYCLE ENGINE
-  int steps_asked = 0;
-  int steps_done = 0;
-
-  initial begin
-    forever begin
-      wait (steps_asked > steps_done);
-      drive();
-      #2;
-      if (checking) check_cycle();
-      @(posedge clk);
-      model_edge();
-      cyc++;
-      #1;
-      steps_done++;
-    end
-  end
-
-  task automatic step();
-    steps_asked++;
-    wait (steps_done == steps_asked);
-  endtask
-
-  task automatic steps(int n);
-    repeat (n) step();
   endtask
 
   task automatic do_reset();
@@ -385,16 +340,6 @@ module tb_funnel_buf #(
     expect_true("random: reads beside a write", n_beside > 100);
   endtask
 
-  // WATCHDOG
-  initial begin
-    int unsigned max_cycles;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = Watchdog;
-    repeat (max_cycles) @(posedge clk);
-    $error("watchdog: %0d cycles", max_cycles);
-    $display("TEST FAILED");
-    $finish;
-  end
-
   // TESTS
   initial begin
     int unsigned seed;
@@ -414,9 +359,7 @@ module tb_funnel_buf #(
       errors++;
     end
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    tb_funnel_unit_pkg::finish_test(errors);
   end
 
 endmodule

@@ -8,6 +8,7 @@ module tb_funnel_cap #(
   localparam int unsigned AddrW = $clog2(Entries);
   localparam longint EntriesL = longint'(Entries);
   localparam int Watchdog = 3_000_000;
+  localparam int CheckW = 64;
 
   typedef enum int {
     GrantNone,
@@ -17,13 +18,7 @@ module tb_funnel_cap #(
     GrantOrd
   } grant_kind_e;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cyc = 0;
-  int   errors = 0;
-  logic checking = 1'b0;
-
-  always #5 clk = !clk;
+`include "tb_funnel_cycle.svh"
 
   // DUT
   cfg_t                 cfg;
@@ -371,20 +366,7 @@ module tb_funnel_cap #(
     if (ord_grant && did_free && glevel_m() + kept_m() == EntriesL - 1) n_grant_free++;
   endtask
 
-  // CHECKS
-  task automatic check(string what, logic [63:0] seen, logic [63:0] expected);
-    if (seen !== expected) begin
-      errors++;
-      if (errors <= 20) begin
-        $display("ERROR cycle %0d: %s: seen %0h, expected %0h", cyc, what, seen, expected);
-      end
-    end
-  endtask
-
-  task automatic expect_true(string what, logic cond);
-    check(what, 64'(cond), 64'h1);
-  endtask
-
+  // CHECKS OF A CYCLE
   task automatic check_cycle();
     longint level_after;
     logic   irq_level_exp;
@@ -434,35 +416,6 @@ module tb_funnel_cap #(
     irq_level_exp = m_fifo && level_after > longint'(watermark);
     check("irq_level", 64'(irq_level), 64'(irq_level_exp));
     if (irq_level_exp) n_irq_level++;
-  endtask
-
-  // CYCLE ENGINE
-  // One process drives the inputs of a cycle, checks it and applies its
-  // edge to the model; the test asks for one cycle at a time with step().
-  int steps_asked = 0;
-  int steps_done = 0;
-
-  initial begin
-    forever begin
-      wait (steps_asked > steps_done);
-      drive();
-      #2;
-      if (checking) check_cycle();
-      @(posedge clk);
-      model_edge();
-      cyc++;
-      #1;
-      steps_done++;
-    end
-  end
-
-  task automatic step();
-    steps_asked++;
-    wait (steps_done == steps_asked);
-  endtask
-
-  task automatic steps(int n);
-    repeat (n) step();
   endtask
 
   // HELPERS
@@ -1027,16 +980,6 @@ module tb_funnel_cap #(
     expect_true("random: wraps", n_wraps > 2);
   endtask
 
-  // WATCHDOG
-  initial begin
-    int unsigned max_cycles;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = Watchdog;
-    repeat (max_cycles) @(posedge clk);
-    $error("watchdog: %0d cycles", max_cycles);
-    $display("TEST FAILED");
-    $finish;
-  end
-
   // TESTS
   initial begin
     int unsigned seed;
@@ -1074,9 +1017,7 @@ module tb_funnel_cap #(
       errors++;
     end
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    tb_funnel_unit_pkg::finish_test(errors);
   end
 
 endmodule
