@@ -10,7 +10,7 @@ package fun_sys_ela_pkg;
   // here. The model makes no AXI traffic while the writer feeds the stream.
   class sys_ela extends sys_monitor;
     virtual gz_bus_if vif;
-    virtual fun_port_if fvif;  // the funnel's pins, for the stream
+    virtual gz_funnel_if fvif;  // the funnel's pins, for the stream
     gz_model model;
     gz_cfg cfg;
     gz_apb_manager apb;
@@ -20,7 +20,7 @@ package fun_sys_ela_pkg;
     bit feeding;
     int quiet;  // cycles since rec_valid_o was last high
 
-    function new(string name, int input_no, virtual gz_bus_if vif, virtual fun_port_if fvif);
+    function new(string name, int input_no, virtual gz_bus_if vif, virtual gz_funnel_if fvif);
       super.new(name, input_no);
       kind = "gz_ela";
       this.vif = vif;

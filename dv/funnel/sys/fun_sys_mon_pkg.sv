@@ -1,9 +1,10 @@
 package fun_sys_mon_pkg;
+  import gz_funnel_model_pkg::*;
   import fun_sys_pkg::*;
 
   // TEST
   class sys_monitors_test;
-    virtual fun_port_if fvif;
+    virtual gz_funnel_if fvif;
     fun_regs funnel;
     fun_xtrig_check check;
     sys_monitor monitors[$];
@@ -31,7 +32,7 @@ package fun_sys_mon_pkg;
     fun_capture caps[$];
     bit caps_wrapped[$];
 
-    function new(virtual fun_port_if fvif, int inputs, int entries);
+    function new(virtual gz_funnel_if fvif, int inputs, int entries);
       this.fvif = fvif;
       this.inputs = inputs;
       this.entries = entries;
@@ -147,13 +148,13 @@ package fun_sys_mon_pkg;
       end
       foreach (monitors[i]) monitors[i].check_halted(monitors[i].input_no != fault_input);
       for (int n = 0; n < inputs; n++)
-        funnel.expect_reg(RegEvents0 + 12'(4 * n), 32'(check.events_of[n]), $sformatf("EVENTS[%0d]", n));
+        funnel.expect_reg(RegEvents + 12'(4 * n), 32'(check.events_of[n]), $sformatf("EVENTS[%0d]", n));
       funnel.expect_reg(RegEventsHalt, 32'd0, "EVENTS_HALT");
       funnel.expect_reg(RegTrigMerged, 32'd0, "TRIG_MERGED");
       funnel.expect_reg(RegTrigRecLost, 32'd0, "TRIG_REC_LOST");
       // WATERMARK stays 0, so in FIFO mode the first entry sets the level bit
       funnel.expect_reg(RegIrqStatus, (32'd1 << IrqStopped) | (32'd1 << IrqCapture) |
-                        (32'(fifo_mode) << IrqLevel) | (32'd1 << IrqChannel0), "IRQ_STATUS");
+                        (32'(fifo_mode) << IrqLevel) | (32'd1 << IrqChannel), "IRQ_STATUS");
       read_capture("first capture", 1'b1);
     endtask
 
@@ -247,8 +248,8 @@ package fun_sys_mon_pkg;
           if (cap.trig_index % entries != int'(trig_entry[13:0]))
             error($sformatf("capture record popped as entry %0d, TRIG_ENTRY %0d", cap.trig_index,
                             trig_entry[13:0]));
-          cap.check_stop(-1, post_count, StopPostCount, wrapped, count);
-        end else cap.check_stop(int'(trig_entry[13:0]), post_count, StopPostCount, wrapped, count);
+          cap.check_stop(-1, post_count, StopPost, wrapped, count);
+        end else cap.check_stop(int'(trig_entry[13:0]), post_count, StopPost, wrapped, count);
         foreach (cap.records[n]) foreach (cap.records[n][i])
           if (old_of(cap.records[n][i])) error($sformatf("%s: old record of input %0d", what, n));
       end else begin
@@ -359,9 +360,9 @@ package fun_sys_mon_pkg;
           error($sformatf("input %0d: %s holds more records than were sent", n, what));
           return;
         end
-        if (got[i].data !== check.taken[n][from+i]) begin
+        if (got[i].rec !== check.taken[n][from+i]) begin
           error($sformatf("input %0d: %s record %0d is %032h, record %0d sent was %032h", n, what, i,
-                          got[i].data, from + i, check.taken[n][from+i]));
+                          got[i].rec, from + i, check.taken[n][from+i]));
           return;
         end
       end
@@ -377,12 +378,7 @@ package fun_sys_mon_pkg;
         errors += monitors[i].model_errors();
       end
       $display("cycles checked at the funnel pins: %0d", check.checked_cycles);
-      if (errors == 0) $display("TEST PASSED");
-      else begin
-        $display("%0d errors", errors);
-        $display("TEST FAILED");
-      end
-      $finish;
+      tb_funnel_unit_pkg::finish_test(errors);
     endtask
   endclass
 

@@ -1,87 +1,15 @@
 package fun_sys_pkg;
 
-  // FIXED SIZES
-  localparam int MaxInputs = 16;
-  localparam int Channels = 4;
-  localparam int SrcHalt = 16;
-  localparam int SrcPulse = 17;
-  localparam int Sources = 18;
-  localparam int EffectDelay = 4;  // edges from the sampling edge to the effect edge
+  import gz_funnel_model_pkg::*;
 
-  // REGISTER OFFSETS
-  localparam bit [11:0] RegId = 12'h000;
-  localparam bit [11:0] RegVersion = 12'h004;
-  localparam bit [11:0] RegCmd = 12'h008;
-  localparam bit [11:0] RegStatus = 12'h00C;
-  localparam bit [11:0] RegIrqStatus = 12'h010;
-  localparam bit [11:0] RegIrqEnable = 12'h014;
-  localparam bit [11:0] RegCaps = 12'h018;
-  localparam bit [11:0] RegCtrl = 12'h01C;
-  localparam bit [11:0] RegPostCount = 12'h020;
-  localparam bit [11:0] RegInputEn = 12'h024;
-  localparam bit [11:0] RegWatermark = 12'h028;
-  localparam bit [11:0] RegTrigEntry = 12'h02C;
-  localparam bit [11:0] RegBufWrptr = 12'h030;
-  localparam bit [11:0] RegBufRdptr = 12'h034;
-  localparam bit [11:0] RegBufLevel = 12'h038;
-  localparam bit [11:0] RegBufData0 = 12'h040;
-  localparam bit [11:0] RegBufTag = 12'h050;
-  localparam bit [11:0] RegEntryCountLo = 12'h060;
-  localparam bit [11:0] RegEntryCountHi = 12'h064;
-  localparam bit [11:0] RegTimestampLo = 12'h068;
-  localparam bit [11:0] RegTimestampHi = 12'h06C;
-  localparam bit [11:0] RegTrigMerged = 12'h070;
-  localparam bit [11:0] RegTrigRecLost = 12'h074;
-  localparam bit [11:0] RegEventsHalt = 12'h078;
-  localparam bit [11:0] RegEventsPulse = 12'h07C;
-  localparam bit [11:0] RegChanIn0 = 12'h080;
-  localparam bit [11:0] RegChanHalt0 = 12'h090;
-  localparam bit [11:0] RegChanOut = 12'h0A0;
-  localparam bit [11:0] RegTaken0 = 12'h100;   // 8 bytes an input
-  localparam bit [11:0] RegEvents0 = 12'h180;  // 4 bytes an input
+  localparam int Sources = SourcePulse + 1;
 
-  localparam bit [31:0] IdValue = 32'h475A_4655;
-
-  // COMMAND BITS
-  localparam int CmdArm = 0;
-  localparam int CmdDisarm = 1;
-  localparam int CmdPulse = 2;
-  localparam int CmdClear = 3;
-
-  // RUN STATES
-  localparam bit [1:0] StDisarmed = 2'd0;
-  localparam bit [1:0] StArmed = 2'd1;
-  localparam bit [1:0] StPost = 2'd2;
-  localparam bit [1:0] StStopped = 2'd3;
-
-  // STOP REASONS
-  localparam bit [1:0] StopPostCount = 2'd0;
-  localparam bit [1:0] StopDisarm = 2'd1;
-  localparam bit [1:0] StopFull = 2'd2;
-
-  // ENTRY KINDS
-  localparam bit [1:0] KindMonitor = 2'd0;
-  localparam bit [1:0] KindStart = 2'd1;
-  localparam bit [1:0] KindTrigger = 2'd2;
-  localparam bit [1:0] KindStop = 2'd3;
-
-  // IRQ_STATUS BITS
-  localparam int IrqStopped = 0;
-  localparam int IrqCapture = 1;
-  localparam int IrqLevel = 2;
-  localparam int IrqRecLost = 3;
-  localparam int IrqChannel0 = 4;
-
-  typedef struct {
-    bit [127:0] data;
-    bit [15:0]  tag;
-  } fun_entry_t;
-
+  // One event at the pins with its sampling edge
   typedef struct {
     int         source;
-    longint     sampled;   // sampling edge
+    longint     sampled;
     bit [3:0]   channels;
-  } fun_event_t;
+  } fun_pin_event_t;
 
   typedef longint fun_edges_t[$];
 
@@ -104,139 +32,45 @@ package fun_sys_pkg;
     return int'(e.tag[3:0]);
   endfunction
 
-  function automatic string entry_text(fun_entry_t e);
-    string kind;
-    case (kind_of(e))
-      KindMonitor: kind = $sformatf("input %0d%s", input_of(e), old_of(e) ? " old" : "");
-      KindStart: kind = "START";
-      KindTrigger: kind = "TRIGGER";
-      default: kind = "STOP";
-    endcase
-    return $sformatf("%s tag %04h data %032h", kind, e.tag, e.data);
-  endfunction
-
-  // ERROR LOG
-  class fun_log;
-    static int errors;
-    static int printed;
-
-    static function void error(string msg);
-      errors++;
-      if (printed < 40) $display("[%0t] TB ERROR: %s", $time, msg);
-      else if (printed == 40) $display("[%0t] further errors are counted only", $time);
-      printed++;
-    endfunction
-  endclass
-
-  // CLOCK ALIGNMENT
-  // Threads read sampled values one time unit after a rising edge and drive
-  // two time units after it.
-  class fun_agent;
-    virtual fun_port_if vif;
+  // NAMED AGENT
+  // Errors carry the name of the funnel or the pins the agent follows.
+  class sys_agent extends gz_funnel_env_pkg::fun_agent;
     string name;
 
-    function new(string name, virtual fun_port_if vif);
+    function new(string name, virtual gz_funnel_if vif);
+      super.new(vif);
       this.name = name;
-      this.vif = vif;
     endfunction
-
-    task sample_point();
-      @(posedge vif.clk);
-      #1;
-    endtask
-
-    task drive_point();
-      @(posedge vif.clk);
-      #2;
-    endtask
 
     function void error(string msg);
       fun_log::error({name, ": ", msg});
     endfunction
   endclass
 
-  // APB MANAGER
-  class fun_apb extends fun_agent;
-    semaphore lock;
-    int max_wait = 16;
-    longint last_edge;  // edge that completed the last transfer
-    time idle_since = -1;
-
-    function new(string name, virtual fun_port_if vif);
-      super.new(name, vif);
-      lock = new(1);
-    endfunction
-
-    function void init();
-      vif.psel = 1'b0;
-      vif.penable = 1'b0;
-      vif.pwrite = 1'b0;
-      vif.paddr = '0;
-      vif.pwdata = '0;
-      vif.pstrb = '0;
-      vif.pprot = '0;
-    endfunction
-
-    task transfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
-                  input bit [3:0] strb, output bit [31:0] rdata, output bit slverr);
-      int waits;
-      lock.get();
-
-      // setup phase, back to back with the previous transfer when possible
-      if ($time != idle_since) drive_point();
-      vif.psel = 1'b1;
-      vif.penable = 1'b0;
-      vif.pwrite = write;
-      vif.paddr = addr;
-      vif.pwdata = write ? wdata : $urandom();
-      vif.pstrb = write ? strb : 4'h0;
-      vif.pprot = 3'($urandom());
-      drive_point();
-      vif.penable = 1'b1;
-
-      // access phase
-      waits = 0;
-      forever begin
-        sample_point();
-        if (vif.s_pready && vif.s_rst_n) break;
-        if (vif.s_rst_n) waits++;
-        if (waits > max_wait) begin
-          error($sformatf("APB %s 0x%03h: pready not seen in %0d cycles",
-                          write ? "write" : "read", addr, max_wait));
-          break;
-        end
-      end
-      rdata = vif.s_prdata;
-      slverr = vif.s_pslverr;
-      last_edge = vif.edges;
-      if (!write && !slverr && $isunknown(vif.s_prdata))
-        error($sformatf("APB read 0x%03h: prdata unknown", addr));
-
-      #1;
-      vif.psel = 1'b0;
-      vif.penable = 1'b0;
-      idle_since = $time;
-      lock.put();
-    endtask
-  endclass
-
   // SOFTWARE VIEW OF ONE FUNNEL
-  class fun_regs extends fun_agent;
-    fun_apb apb;
+  class fun_regs extends sys_agent;
+    gz_funnel_env_pkg::fun_apb apb;
     int inputs;
     int entries;
 
-    function new(string name, virtual fun_port_if vif, int inputs, int entries);
+    function new(string name, virtual gz_funnel_if vif, int inputs, int entries);
       super.new(name, vif);
       this.inputs = inputs;
       this.entries = entries;
-      apb = new(name, vif);
+      apb = new(vif);
     endfunction
+
+    task access(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                output bit [31:0] rdata, output bit slverr);
+      apb.transfer(write, addr, wdata, 4'hF, rdata, slverr);
+      if (!write && !slverr && $isunknown(vif.s_prdata))
+        error($sformatf("APB read 0x%03h: prdata unknown", addr));
+    endtask
 
     task write(bit [11:0] addr, bit [31:0] data, bit expect_err = 1'b0);
       bit [31:0] unused;
       bit slverr;
-      apb.transfer(1'b1, addr, data, 4'hF, unused, slverr);
+      access(1'b1, addr, data, unused, slverr);
       if (slverr != expect_err)
         error($sformatf("write 0x%03h = 0x%08h: pslverr %0d, expected %0d", addr, data, slverr,
                         expect_err));
@@ -244,7 +78,7 @@ package fun_sys_pkg;
 
     task read(input bit [11:0] addr, output bit [31:0] data, input bit expect_err = 1'b0);
       bit slverr;
-      apb.transfer(1'b0, addr, '0, 4'h0, data, slverr);
+      access(1'b0, addr, '0, data, slverr);
       if (slverr != expect_err)
         error($sformatf("read 0x%03h: pslverr %0d, expected %0d", addr, slverr, expect_err));
     endtask
@@ -271,7 +105,7 @@ package fun_sys_pkg;
     endtask
 
     task read_taken(input int n, output longint unsigned value);
-      read48(RegTaken0 + 12'(8 * n), value);
+      read48(RegTaken + 12'(8 * n), value);
     endtask
 
     task read_state(output bit [1:0] state, output bit [1:0] reason);
@@ -281,13 +115,13 @@ package fun_sys_pkg;
       reason = status[7:6];
     endtask
 
-    task wait_state(bit [1:0] want, int polls_max, output bit reached);
+    task wait_state(int want, int polls_max, output bit reached);
       bit [1:0] state;
       bit [1:0] reason;
       reached = 1'b0;
       for (int i = 0; i < polls_max; i++) begin
         read_state(state, reason);
-        if (state == want) begin
+        if (int'(state) == want) begin
           reached = 1'b1;
           return;
         end
@@ -297,8 +131,8 @@ package fun_sys_pkg;
     task set_masks(bit [16:0] chan_in[Channels], bit [15:0] chan_halt[Channels], bit [3:0] capture,
                    bit [3:0] upward);
       for (int c = 0; c < Channels; c++) begin
-        write(RegChanIn0 + 12'(4 * c), 32'(chan_in[c]));
-        write(RegChanHalt0 + 12'(4 * c), 32'(chan_halt[c]));
+        write(RegChanIn + 12'(4 * c), 32'(chan_in[c]));
+        write(RegChanHalt + 12'(4 * c), 32'(chan_halt[c]));
       end
       write(RegChanOut, 32'(capture) | (32'(upward) << 8));
     endtask
@@ -307,15 +141,15 @@ package fun_sys_pkg;
     task fetch(output fun_entry_t e, output bit refused);
       bit [31:0] word;
       bit slverr;
-      apb.transfer(1'b0, RegBufData0, '0, 4'h0, word, slverr);
+      access(1'b0, RegBufData0, '0, word, slverr);
       refused = slverr;
-      e.data = '0;
+      e.rec = '0;
       e.tag = '0;
       if (slverr) return;
-      e.data[31:0] = word;
+      e.rec[31:0] = word;
       for (int i = 1; i < 4; i++) begin
         read(RegBufData0 + 12'(4 * i), word);
-        e.data[32*i+:32] = word;
+        e.rec[32*i+:32] = word;
       end
       read(RegBufTag, word);
       e.tag = word[15:0];
@@ -381,7 +215,7 @@ package fun_sys_pkg;
   // Follows the funnel's pins edge by edge and checks every acknowledge,
   // halt pulse and upward trigger against the masks the test applied. It
   // also keeps the events and the records taken at each input.
-  class fun_xtrig_check extends fun_agent;
+  class fun_xtrig_check extends sys_agent;
     int inputs;
     fun_masks applied[$];  // in ARM order
     fun_masks none;
@@ -408,7 +242,7 @@ package fun_sys_pkg;
     bit trig_seen;
 
     // results
-    fun_event_t events[$];
+    fun_pin_event_t events[$];
     longint events_of[Sources];
     longint merged;
     bit [3:0] channels_fired;
@@ -418,7 +252,7 @@ package fun_sys_pkg;
     longint taken_edge[MaxInputs][$];
     longint checked_cycles;
 
-    function new(string name, virtual fun_port_if vif, int inputs);
+    function new(string name, virtual gz_funnel_if vif, int inputs);
       super.new(name, vif);
       this.inputs = inputs;
       none = new();
@@ -446,17 +280,21 @@ package fun_sys_pkg;
       return none;
     endfunction
 
+    function void note_event(int source, longint sampled, bit [3:0] channels);
+      fun_pin_event_t ev;
+      ev.source = source;
+      ev.sampled = sampled;
+      ev.channels = channels;
+      events.push_back(ev);
+      events_of[source]++;
+    endfunction
+
     // A PULSE command whose write completed at the edge given.
     function void pulse(longint at_edge, bit [3:0] channels);
       fun_masks m;
-      fun_event_t ev;
       m = masks_at(at_edge);
-      ev.source = SrcPulse;
-      ev.sampled = at_edge;
-      ev.channels = channels;
-      events.push_back(ev);
-      events_of[SrcPulse]++;
-      schedule(at_edge + EffectDelay, m.halts_of(channels), (channels & m.upward) != 0, channels);
+      note_event(SourcePulse, at_edge, channels);
+      schedule(at_edge + Latency, m.halts_of(channels), (channels & m.upward) != 0, channels);
     endfunction
 
     function void schedule(longint effect, bit [15:0] halts, bit upward, bit [3:0] fired);
@@ -567,27 +405,17 @@ package fun_sys_pkg;
         upward = 1'b0;
         for (int n = 0; n < inputs; n++) begin
           if (rise[n]) begin
-            fun_event_t ev;
-            ev.source = n;
-            ev.sampled = k;
-            ev.channels = m.channels_of(n);
-            events.push_back(ev);
-            events_of[n]++;
-            fired |= ev.channels;
-            if ((ev.channels & m.upward) != 0) upward = 1'b1;
+            note_event(n, k, m.channels_of(n));
+            fired |= m.channels_of(n);
+            if ((m.channels_of(n) & m.upward) != 0) upward = 1'b1;
           end
         end
         if (vif.s_halt && !halt_prev) begin
-          fun_event_t ev;
-          ev.source = SrcHalt;
-          ev.sampled = k;
-          ev.channels = m.channels_of(SrcHalt);
-          events.push_back(ev);
-          events_of[SrcHalt]++;
-          fired |= ev.channels;
+          note_event(SourceHalt, k, m.channels_of(SourceHalt));
+          fired |= m.channels_of(SourceHalt);
         end
         if (rise != 0 || (vif.s_halt && !halt_prev))
-          schedule(k + EffectDelay, m.halts_of(fired), upward, fired);
+          schedule(k + Latency, m.halts_of(fired), upward, fired);
         trig_prev = vif.s_mon_trig & in_mask();
         halt_prev = vif.s_halt;
       end
@@ -765,7 +593,7 @@ package fun_sys_pkg;
           end
           KindTrigger: begin
             triggers.push_back(e);
-            if (e.data[73]) begin
+            if (e.rec[73]) begin
               if (trig_index >= 0) error($sformatf("a second capture record at entry %0d", i));
               trig_index = i;
             end
@@ -792,8 +620,8 @@ package fun_sys_pkg;
       want[64] = fifo;
       want[95:80] = input_en;
       want[109:96] = 14'(post_count);
-      if (list[0].data !== want)
-        error($sformatf("START %032h, expected %032h", list[0].data, want));
+      if (list[0].rec !== want)
+        error($sformatf("START %032h, expected %032h", list[0].rec, want));
     endfunction
 
     function void check_trigger(fun_entry_t e, longint sampled_ts, bit [3:0] channels, int source,
@@ -804,7 +632,7 @@ package fun_sys_pkg;
       want[67:64] = channels;
       want[72:68] = 5'(source);
       want[73] = capture;
-      if (e.data !== want) error($sformatf("%s: TRIGGER %032h, expected %032h", what, e.data, want));
+      if (e.rec !== want) error($sformatf("%s: TRIGGER %032h, expected %032h", what, e.rec, want));
     endfunction
 
     // The capture record's index, the post count and STOP. A wrapped capture
@@ -822,11 +650,11 @@ package fun_sys_pkg;
           trig_index != (trig_entry - oldest + list.size()) % list.size())
         error($sformatf("capture record at entry %0d from the oldest, TRIG_ENTRY %0d", trig_index,
                         trig_entry));
-      if (reason == StopPostCount && trig_index < 0) error("no capture record in the buffer");
-      if (reason == StopPostCount && trig_index >= 0 && stop_index - trig_index - 1 != post_count)
+      if (reason == StopPost && trig_index < 0) error("no capture record in the buffer");
+      if (reason == StopPost && trig_index >= 0 && stop_index - trig_index - 1 != post_count)
         error($sformatf("%0d entries between the capture record and STOP, POST_COUNT %0d",
                         stop_index - trig_index - 1, post_count));
-      stop = list[stop_index].data;
+      stop = list[stop_index].rec;
       if (stop[65:64] != reason) error($sformatf("STOP reason %0d, expected %0d", stop[65:64], reason));
       if (stop[127:80] != 48'(entry_count))
         error($sformatf("STOP counts %0d entries, ENTRY_COUNT %0d", stop[127:80], entry_count));

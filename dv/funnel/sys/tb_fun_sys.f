@@ -12,9 +12,7 @@ dv/lat/tb/gz_lat_regmap_pkg.sv
 dv/lat/tb/gz_lat_if.sv
 dv/lat/tb/gz_lat_model_pkg.sv
 dv/lat/tb/gz_lat_env_pkg.sv
-dv/funnel/sys/fun_port_if.sv
-dv/funnel/sys/fun_trig_if.sv
-dv/funnel/sys/fun_sys_pkg.sv
+-f dv/funnel/sys/tb_fun_env.f
 dv/funnel/sys/fun_sys_lat_pkg.sv
 dv/funnel/sys/fun_sys_ela_pkg.sv
 dv/funnel/sys/fun_sys_mon_pkg.sv

@@ -18,12 +18,11 @@ module tb_fun_sys;
 `endif
 
   logic clk;
-  longint max_cycles;
 
   initial clk = 1'b0;
   always #(HalfPeriod) clk = ~clk;
 
-  fun_port_if fun_bus (.clk(clk));
+  gz_funnel_if fun_bus (.clk(clk));
   gz_bus_if ela_bus (.clk(clk));
   gz_lat_if lat1_bus (.clk(clk));
   gz_lat_if lat2_bus (.clk(clk));
@@ -201,39 +200,19 @@ module tb_fun_sys;
   assign lat2_bus.halt = mon_halt[2];
 
   // FUNNEL
-  gz_funnel #(
+  fun_sys_funnel #(
       .Inputs (Inputs),
       .Entries(Entries)
   ) funnel (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .src_valid_i   (src_valid),
-      .src_ready_o   (src_ready),
-      .src_data_i    (src_data),
-      .mon_trig_i    (mon_trig),
-      .mon_trig_ack_o(mon_trig_ack),
-      .mon_halt_o    (mon_halt),
-      .trig_o        (fun_bus.trig),
-      .trig_ack_i    (1'b0),
-      .halt_i        (1'b0),
-      .psel_i        (fun_bus.psel),
-      .penable_i     (fun_bus.penable),
-      .pwrite_i      (fun_bus.pwrite),
-      .paddr_i       (fun_bus.paddr),
-      .pwdata_i      (fun_bus.pwdata),
-      .pstrb_i       (fun_bus.pstrb),
-      .pprot_i       (fun_bus.pprot),
-      .pready_o      (fun_bus.pready),
-      .prdata_o      (fun_bus.prdata),
-      .pslverr_o     (fun_bus.pslverr),
-      .irq_o         (fun_bus.irq)
+      .bus(fun_bus)
   );
 
+  assign src_ready = fun_bus.src_ready[Inputs-1:0];
+  assign mon_trig_ack = fun_bus.mon_trig_ack[Inputs-1:0];
+  assign mon_halt = fun_bus.mon_halt[Inputs-1:0];
+
   assign fun_bus.src_valid = 16'(src_valid);
-  assign fun_bus.src_ready = 16'(src_ready);
   assign fun_bus.mon_trig = 16'(mon_trig);
-  assign fun_bus.mon_trig_ack = 16'(mon_trig_ack);
-  assign fun_bus.mon_halt = 16'(mon_halt);
   assign fun_bus.trig_ack = 1'b0;
   assign fun_bus.halt = 1'b0;
 
@@ -253,14 +232,11 @@ module tb_fun_sys;
       else $error("input %0d: record withdrawn or changed before the funnel took it", n);
   end
 
-  // WATCHDOG
-  initial begin
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
-    repeat (max_cycles) @(posedge clk);
-    $display("TB ERROR: watchdog, %0d cycles", max_cycles);
-    $display("TEST FAILED");
-    $finish;
-  end
+  tb_funnel_watchdog #(
+      .Cycles(200000)
+  ) u_watchdog (
+      .clk_i(clk)
+  );
 
   // TEST
   initial begin

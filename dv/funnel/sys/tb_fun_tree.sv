@@ -1,4 +1,5 @@
 module tb_fun_tree;
+  import gz_funnel_model_pkg::*;
   import fun_sys_pkg::*;
 
   localparam int HalfPeriod = 5;
@@ -13,19 +14,17 @@ module tb_fun_tree;
 
   logic clk;
   logic rst_n;
-  longint max_cycles;
 
   initial clk = 1'b0;
   always #(HalfPeriod) clk = ~clk;
 
-  fun_port_if child_bus (.clk(clk));
-  fun_port_if parent_bus (.clk(clk));
+  gz_funnel_if child_bus (.clk(clk));
+  gz_funnel_if parent_bus (.clk(clk));
   fun_trig_if leaf (.clk(clk));
   fun_trig_if leaf2 (.clk(clk));
   fun_trig_if top (.clk(clk));
 
   // CHILD
-  logic [ChildInputs-1:0] child_ready;
   logic [ChildInputs-1:0] child_ack;
   logic [ChildInputs-1:0] child_halt;
   logic [ChildInputs-1:0] child_trig_in;
@@ -37,36 +36,25 @@ module tb_fun_tree;
   assign leaf.ack = child_ack[Leaf];
   assign leaf2.ack = child_ack[Leaf2];
 
-  gz_funnel #(
+  fun_sys_funnel #(
       .Inputs (ChildInputs),
       .Entries(Entries)
   ) child (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .src_valid_i   ('0),
-      .src_ready_o   (child_ready),
-      .src_data_i    ('0),
-      .mon_trig_i    (child_trig_in),
-      .mon_trig_ack_o(child_ack),
-      .mon_halt_o    (child_halt),
-      .trig_o        (child_trig),
-      .trig_ack_i    (child_trig_ack),
-      .halt_i        (child_halt_in),
-      .psel_i        (child_bus.psel),
-      .penable_i     (child_bus.penable),
-      .pwrite_i      (child_bus.pwrite),
-      .paddr_i       (child_bus.paddr),
-      .pwdata_i      (child_bus.pwdata),
-      .pstrb_i       (child_bus.pstrb),
-      .pprot_i       (child_bus.pprot),
-      .pready_o      (child_bus.pready),
-      .prdata_o      (child_bus.prdata),
-      .pslverr_o     (child_bus.pslverr),
-      .irq_o         (child_bus.irq)
+      .bus(child_bus)
   );
 
+  assign child_ack = child_bus.mon_trig_ack[ChildInputs-1:0];
+  assign child_halt = child_bus.mon_halt[ChildInputs-1:0];
+  assign child_trig = child_bus.trig;
+
+  assign child_bus.rst_n = rst_n;
+  assign child_bus.src_valid = '0;
+  assign child_bus.src_data = '0;
+  assign child_bus.mon_trig = 16'(child_trig_in);
+  assign child_bus.trig_ack = child_trig_ack;
+  assign child_bus.halt = child_halt_in;
+
   // PARENT
-  logic [ParentInputs-1:0] parent_ready;
   logic [ParentInputs-1:0] parent_ack;
   logic [ParentInputs-1:0] parent_halt;
   logic [ParentInputs-1:0] parent_trig_in;
@@ -75,65 +63,29 @@ module tb_fun_tree;
   assign child_trig_ack = parent_ack[ChildAt];
   assign child_halt_in = parent_halt[ChildAt];
 
-  gz_funnel #(
+  fun_sys_funnel #(
       .Inputs (ParentInputs),
       .Entries(Entries)
   ) parent (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .src_valid_i   ('0),
-      .src_ready_o   (parent_ready),
-      .src_data_i    ('0),
-      .mon_trig_i    (parent_trig_in),
-      .mon_trig_ack_o(parent_ack),
-      .mon_halt_o    (parent_halt),
-      .trig_o        (top.trig),
-      .trig_ack_i    (top.ack),
-      .halt_i        (1'b0),
-      .psel_i        (parent_bus.psel),
-      .penable_i     (parent_bus.penable),
-      .pwrite_i      (parent_bus.pwrite),
-      .paddr_i       (parent_bus.paddr),
-      .pwdata_i      (parent_bus.pwdata),
-      .pstrb_i       (parent_bus.pstrb),
-      .pprot_i       (parent_bus.pprot),
-      .pready_o      (parent_bus.pready),
-      .prdata_o      (parent_bus.prdata),
-      .pslverr_o     (parent_bus.pslverr),
-      .irq_o         (parent_bus.irq)
+      .bus(parent_bus)
   );
 
-  // CHECKER TAPS
-  assign child_bus.rst_n = rst_n;
-  assign child_bus.src_valid = '0;
-  assign child_bus.src_ready = 16'(child_ready);
-  assign child_bus.src_data = '0;
-  assign child_bus.mon_trig = 16'(child_trig_in);
-  assign child_bus.mon_trig_ack = 16'(child_ack);
-  assign child_bus.mon_halt = 16'(child_halt);
-  assign child_bus.trig = child_trig;
-  assign child_bus.trig_ack = child_trig_ack;
-  assign child_bus.halt = child_halt_in;
+  assign parent_ack = parent_bus.mon_trig_ack[ParentInputs-1:0];
+  assign parent_halt = parent_bus.mon_halt[ParentInputs-1:0];
+  assign top.trig = parent_bus.trig;
 
   assign parent_bus.rst_n = rst_n;
   assign parent_bus.src_valid = '0;
-  assign parent_bus.src_ready = 16'(parent_ready);
   assign parent_bus.src_data = '0;
   assign parent_bus.mon_trig = 16'(parent_trig_in);
-  assign parent_bus.mon_trig_ack = 16'(parent_ack);
-  assign parent_bus.mon_halt = 16'(parent_halt);
-  assign parent_bus.trig = top.trig;
   assign parent_bus.trig_ack = top.ack;
   assign parent_bus.halt = 1'b0;
 
-  // WATCHDOG
-  initial begin
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 20000;
-    repeat (max_cycles) @(posedge clk);
-    $display("TB ERROR: watchdog, %0d cycles", max_cycles);
-    $display("TEST FAILED");
-    $finish;
-  end
+  tb_funnel_watchdog #(
+      .Cycles(20000)
+  ) u_watchdog (
+      .clk_i(clk)
+  );
 
   // TEST
   fun_regs child_regs;
@@ -165,7 +117,7 @@ module tb_fun_tree;
   task automatic check_counters(fun_regs regs, fun_xtrig_check check, longint events_want[ChildInputs],
                                 longint halt_want);
     for (int n = 0; n < regs.inputs; n++) begin
-      regs.expect_reg(RegEvents0 + 12'(4 * n), 32'(events_want[n]), $sformatf("EVENTS[%0d]", n));
+      regs.expect_reg(RegEvents + 12'(4 * n), 32'(events_want[n]), $sformatf("EVENTS[%0d]", n));
       if (check.events_of[n] != events_want[n])
         error($sformatf("%s: %0d events of input %0d seen at the pins, expected %0d", regs.name,
                         check.events_of[n], n, events_want[n]));
@@ -180,12 +132,7 @@ module tb_fun_tree;
     $display("cycles checked: child %0d, parent %0d; child trig_o rises %0d, parent %0d",
              child_check.checked_cycles, parent_check.checked_cycles, child_check.trig_rises.size(),
              parent_check.trig_rises.size());
-    if (fun_log::errors == 0) $display("TEST PASSED");
-    else begin
-      $display("%0d errors", fun_log::errors);
-      $display("TEST FAILED");
-    end
-    $finish;
+    tb_funnel_unit_pkg::finish_test(fun_log::errors);
   endtask
 
   // Every TRIGGER record of a capture stopped by DISARM against the events
@@ -250,22 +197,22 @@ module tb_fun_tree;
     $display("%0d and %0d leaf events; child trig_o rose %0d times, parent %0d; child merged %0d, parent merged %0d; child halt_i events %0d",
              child_check.events_of[Leaf], child_check.events_of[Leaf2], child_check.trig_rises.size(),
              parent_check.trig_rises.size(), child_check.merged, parent_check.merged,
-             child_check.events_of[SrcHalt]);
+             child_check.events_of[SourceHalt]);
     if (child_check.events_of[Leaf] != leaf_events || child_check.events_of[Leaf2] != leaf_events)
       error($sformatf("child: %0d and %0d leaf events at the pins, %0d each driven",
                       child_check.events_of[Leaf], child_check.events_of[Leaf2], leaf_events));
     if (parent_check.events_of[ChildAt] != child_check.trig_rises.size())
       error($sformatf("parent: %0d events of the child, which raised trig_o %0d times",
                       parent_check.events_of[ChildAt], child_check.trig_rises.size()));
-    if (child_check.events_of[SrcHalt] != parent_check.halt_pulses[ChildAt].size())
+    if (child_check.events_of[SourceHalt] != parent_check.halt_pulses[ChildAt].size())
       error($sformatf("child: %0d halt_i events, %0d pulses of the parent's mon_halt_o[%0d]",
-                      child_check.events_of[SrcHalt], parent_check.halt_pulses[ChildAt].size(),
+                      child_check.events_of[SourceHalt], parent_check.halt_pulses[ChildAt].size(),
                       ChildAt));
 
     events_want = '{0, 0, 0};
     events_want[Leaf] = child_check.events_of[Leaf];
     events_want[Leaf2] = child_check.events_of[Leaf2];
-    check_counters(child_regs, child_check, events_want, child_check.events_of[SrcHalt]);
+    check_counters(child_regs, child_check, events_want, child_check.events_of[SourceHalt]);
     events_want = '{0, 0, 0};
     events_want[ChildAt] = parent_check.events_of[ChildAt];
     check_counters(parent_regs, parent_check, events_want, 0);
@@ -378,8 +325,8 @@ module tb_fun_tree;
     parent_regs.command(CmdArm);
     parent_arm = parent_regs.apb.last_edge;
     parent_check.arm(parent_masks, parent_arm);
-    child_regs.expect_reg(RegStatus, {30'd0, StArmed}, "child STATUS.state", 32'h3);
-    parent_regs.expect_reg(RegStatus, {30'd0, StArmed}, "parent STATUS.state", 32'h3);
+    child_regs.expect_reg(RegStatus, 32'(StArmed), "child STATUS.state", 32'h3);
+    parent_regs.expect_reg(RegStatus, 32'(StArmed), "parent STATUS.state", 32'h3);
 
     if (leaf_events > 1) begin
       storm(leaf_events, child_masks, parent_masks, child_arm, parent_arm);
@@ -410,7 +357,7 @@ module tb_fun_tree;
       if (child_check.events[0].source != Leaf || child_check.events[0].sampled != s)
         error($sformatf("child: first event from source %0d at edge %0d, expected %0d at %0d",
                         child_check.events[0].source, child_check.events[0].sampled, Leaf, s));
-      if (child_check.events[1].source != SrcHalt || child_check.events[1].sampled != s + 10)
+      if (child_check.events[1].source != SourceHalt || child_check.events[1].sampled != s + 10)
         error($sformatf("child: second event from source %0d at edge %0d, expected halt_i at %0d",
                         child_check.events[1].source, child_check.events[1].sampled, s + 10));
     end
@@ -437,10 +384,10 @@ module tb_fun_tree;
       error($sformatf("merged upward fires: child %0d, parent %0d, expected none",
                       child_check.merged, parent_check.merged));
     child_regs.expect_reg(RegIrqStatus,
-                          (32'(child_check.channels_fired) << IrqChannel0) |
+                          (32'(child_check.channels_fired) << IrqChannel) |
                           (32'd1 << IrqStopped) | (32'd1 << IrqCapture), "child IRQ_STATUS");
     parent_regs.expect_reg(RegIrqStatus,
-                           (32'(parent_check.channels_fired) << IrqChannel0) |
+                           (32'(parent_check.channels_fired) << IrqChannel) |
                            (32'd1 << IrqStopped) | (32'd1 << IrqCapture), "parent IRQ_STATUS");
     if (child_check.channels_fired != 4'hF)
       error($sformatf("child: channels %b fired, expected all four", child_check.channels_fired));
@@ -450,8 +397,8 @@ module tb_fun_tree;
     if (!reached) error("child capture not stopped");
     parent_regs.wait_state(StStopped, 4, reached);
     if (!reached) error("parent capture not stopped");
-    child_regs.expect_reg(RegStatus, {24'd0, StopPostCount, 4'd0, StStopped}, "child STATUS", 32'hFF);
-    parent_regs.expect_reg(RegStatus, {24'd0, StopPostCount, 4'd0, StStopped}, "parent STATUS", 32'hFF);
+    child_regs.expect_reg(RegStatus, {24'd0, StopPost, 4'd0, 2'(StStopped)}, "child STATUS", 32'hFF);
+    parent_regs.expect_reg(RegStatus, {24'd0, StopPost, 4'd0, 2'(StStopped)}, "parent STATUS", 32'hFF);
 
     child_regs.read48(RegEntryCountLo, count);
     child_regs.read_buffer(entries, wrapped);
@@ -465,9 +412,9 @@ module tb_fun_tree;
       child_cap.check_start(child_check.ts_of(child_arm), 16'b111, 1);
       child_cap.check_trigger(entries[1], child_check.ts_of(s), 4'b1011, Leaf, 1'b1,
                               "leaf event");
-      child_cap.check_trigger(entries[2], child_check.ts_of(s + 10), 4'b1101, SrcHalt, 1'b0,
+      child_cap.check_trigger(entries[2], child_check.ts_of(s + 10), 4'b1101, SourceHalt, 1'b0,
                               "halt_i event");
-      child_cap.check_stop(1, 1, StopPostCount, 1'b0, count);
+      child_cap.check_stop(1, 1, StopPost, 1'b0, count);
     end
     child_regs.expect_reg(RegTrigEntry, 32'h8000_0001, "child TRIG_ENTRY");
 
@@ -483,7 +430,7 @@ module tb_fun_tree;
       parent_cap.check_start(parent_check.ts_of(parent_arm), 16'b111, 0);
       parent_cap.check_trigger(entries[1], parent_check.ts_of(s + 5), 4'b1011, ChildAt, 1'b1,
                                "child event");
-      parent_cap.check_stop(1, 0, StopPostCount, 1'b0, count);
+      parent_cap.check_stop(1, 0, StopPost, 1'b0, count);
     end
     parent_regs.expect_reg(RegTrigEntry, 32'h8000_0001, "parent TRIG_ENTRY");
 
