@@ -1,5 +1,6 @@
 // Included inside the buffer and capture control testbenches. The module
-// declares CheckW and Watchdog and the tasks drive, check_cycle and model_edge.
+// declares CheckW, Watchdog and RandomCycles and the tasks drive, check_cycle,
+// model_edge, do_reset, test_directed and test_random.
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -57,3 +58,25 @@
   task automatic steps(int n);
     repeat (n) step();
   endtask
+
+  // TESTS
+  initial begin
+    int unsigned seed;
+    int unsigned cycles;
+    string test;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test)) test = "directed";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = RandomCycles;
+    do_reset();
+
+    if (test == "directed") begin
+      test_directed();
+    end else if (test == "random") begin
+      test_random(int'(cycles));
+    end else begin
+      $error("unknown test %s", test);
+      errors++;
+    end
+
+    tb_funnel_unit_pkg::finish_test(errors);
+  end

@@ -7,6 +7,7 @@ module tb_funnel_buf #(
   localparam int unsigned AddrW = $clog2(Entries);
   localparam int Watchdog = 2_000_000;
   localparam int CheckW = EntryW;
+  localparam int RandomCycles = 100000;
 
   typedef enum int {
     ReadIdle,
@@ -339,27 +340,5 @@ module tb_funnel_buf #(
     expect_true("random: reads that waited", n_waits > 100);
     expect_true("random: reads beside a write", n_beside > 100);
   endtask
-
-  // TESTS
-  initial begin
-    int unsigned seed;
-    int unsigned cycles;
-    string test;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    if (!$value$plusargs("test=%s", test)) test = "directed";
-    if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
-    do_reset();
-
-    if (test == "directed") begin
-      test_directed();
-    end else if (test == "random") begin
-      test_random(int'(cycles));
-    end else begin
-      $error("unknown test %s", test);
-      errors++;
-    end
-
-    tb_funnel_unit_pkg::finish_test(errors);
-  end
 
 endmodule

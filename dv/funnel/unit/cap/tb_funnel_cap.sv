@@ -9,6 +9,7 @@ module tb_funnel_cap #(
   localparam longint EntriesL = longint'(Entries);
   localparam int Watchdog = 3_000_000;
   localparam int CheckW = 64;
+  localparam int RandomCycles = 200000;
 
   typedef enum int {
     GrantNone,
@@ -22,8 +23,8 @@ module tb_funnel_cap #(
 
   // DUT
   cfg_t                 cfg;
-  logic [   Inputs-1:0] input_en;
-  logic [   LevelW-1:0] watermark;
+  logic [   Inputs-1:0] input_en = '1;
+  logic [   LevelW-1:0] watermark = '0;
   logic                 arm;
   logic                 disarm;
   logic                 capture;
@@ -980,44 +981,25 @@ module tb_funnel_cap #(
     expect_true("random: wraps", n_wraps > 2);
   endtask
 
-  // TESTS
-  initial begin
-    int unsigned seed;
-    int unsigned cycles;
-    string test;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    if (!$value$plusargs("test=%s", test)) test = "directed";
-    if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
-    input_en = '1;
-    watermark = '0;
+  // DIRECTED RUN
+  task automatic test_directed();
+    test_start();
+    test_post_count();
+    test_disarm();
+    test_fifo_full();
+    test_fifo_room();
+    test_readout();
+    test_wrap();
+    test_irq_level();
+    test_arm_at_stop_write();
+    // reset in the middle of a capture
+    arm_with(1'b1, 1'b0, 5);
+    want_ord = 1'b1;
+    steps(7);
     do_reset();
-
-    if (test == "directed") begin
-      test_start();
-      test_post_count();
-      test_disarm();
-      test_fifo_full();
-      test_fifo_room();
-      test_readout();
-      test_wrap();
-      test_irq_level();
-      test_arm_at_stop_write();
-      // reset in the middle of a capture
-      arm_with(1'b1, 1'b0, 5);
-      want_ord = 1'b1;
-      steps(7);
-      do_reset();
-      steps(3);
-      check("state after a second reset", 64'(state), 64'(StDisarmed));
-      check("level after a second reset", 64'(status.level), 64'h0);
-    end else if (test == "random") begin
-      test_random(int'(cycles));
-    end else begin
-      $error("unknown test %s", test);
-      errors++;
-    end
-
-    tb_funnel_unit_pkg::finish_test(errors);
-  end
+    steps(3);
+    check("state after a second reset", 64'(state), 64'(StDisarmed));
+    check("level after a second reset", 64'(status.level), 64'h0);
+  endtask
 
 endmodule
