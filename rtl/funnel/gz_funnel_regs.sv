@@ -568,6 +568,6 @@ module gz_funnel_regs
   `GZ_COVER(c_fetch_refused, fetch_refused)
   `GZ_COVER(c_arm_refused_busy, write && sel_q[SelCmd] && wdata_q[CmdArm] && status_i.busy)
   `GZ_COVER(c_irq_set_and_clear, (irq_set & irq_clear) != '0)
-  `GZ_COVER(c_back_to_back, done ##1 access)
+  `GZ_COVER(c_back_to_back, done ##1 (psel_i && !penable_i) ##1 access)
 
 endmodule

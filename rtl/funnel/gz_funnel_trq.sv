@@ -264,7 +264,7 @@ module gz_funnel_trq
   `GZ_ASSERT_KNOWN_IF(a_head_known, head_o, valid_o)
   `GZ_ASSERT_KNOWN_IF(a_state_known, {capturing_i, capture_i, pop_i, lost_irq_o}, 1'b1)
 
-  `GZ_COVER(c_every_place, capturing_i && kept == FillW'(Places))
+  `GZ_COVER(c_every_source_kept, capturing_i && kept == FillW'(Sources))
   `GZ_COVER(c_partial_loss, capturing_i && lost_irq_o && kept != '0)
   `GZ_COVER(c_flush_loss, !capturing_i && fill_q != '0)
   `GZ_COVER(c_full_pop, fill_q == FillW'(Places) && pop_i && total_all_i != '0)
