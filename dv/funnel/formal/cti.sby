@@ -1,0 +1,20 @@
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+# k-induction over eight steps, longer than the four edges in which the
+# matrix's pipeline is refilled from its inputs; with the harness's queue
+# occupancy and capture record helpers the proof is unbounded.
+read_slang -DFORMAL -Irtl --top fv_cti rtl/funnel/gz_funnel_pkg.sv rtl/funnel/gz_funnel_trq.sv rtl/funnel/gz_funnel_cti.sv dv/funnel/formal/fv_cti.sv
+prep -top fv_cti
+
+[files]
+rtl/gz_assert.svh ../../../rtl/gz_assert.svh
+rtl/funnel/gz_funnel_pkg.sv ../../../rtl/funnel/gz_funnel_pkg.sv
+rtl/funnel/gz_funnel_trq.sv ../../../rtl/funnel/gz_funnel_trq.sv
+rtl/funnel/gz_funnel_cti.sv ../../../rtl/funnel/gz_funnel_cti.sv
+dv/funnel/formal/fv_cti.sv fv_cti.sv
