@@ -1,12 +1,12 @@
 [options]
 mode prove
-depth 8
+depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-# k-induction over eight steps, longer than the four edges in which the
+# k-induction over six steps, longer than the four edges in which the
 # matrix's pipeline is refilled from its inputs; with the harness's queue
 # occupancy and capture record helpers the proof is unbounded.
 read_slang -DFORMAL -Irtl --top fv_cti rtl/funnel/gz_funnel_pkg.sv rtl/funnel/gz_funnel_trq.sv rtl/funnel/gz_funnel_cti.sv dv/funnel/formal/fv_cti.sv

@@ -380,6 +380,69 @@ module fv_cti
   assign p_lost        = lost == (clear_q ? '0 : count_up(lost_q, lost_add_q));
   assign p_lost_irq    = irq_lost == (lost_add != '0);
 
+  // MARKED RECORD
+  // One queued record of a capturing edge is picked and followed to the head
+  // of the queue, where it must show its source, channels and time. Its
+  // place is the model's occupancy plus the records queued ahead of it in
+  // source order, the capture record left out.
+  localparam int unsigned PlaceW = $clog2(Places);
+
+  typedef struct packed {
+    logic [SourceW-1:0]  source;
+    logic [Channels-1:0] channels;
+    logic [TsW-1:0]      time_stamp;
+  } mark_t;
+
+  logic             pick;
+  logic [FillW-1:0] pick_rank;
+  logic             picked;
+  mark_t            pick_rec;
+  logic             held_q;
+  logic [FillW-1:0] ahead_q;  // records in front of the mark
+  mark_t            mark_q;
+  logic             mark_popped;
+
+  assign pick      = free_i[19] && capturing && !held_q;
+  assign pick_rank = FillW'(free_i[22:20]);
+
+  always_comb begin
+    logic [FillW-1:0] rank;
+    rank = '0;
+    picked = 1'b0;
+    pick_rec = '0;
+    for (int j = 0; j < Sources; j++) begin
+      if (due.evt[j] && !(capture_exp && due.cap_pick[j])) begin
+        if (pick && rank == pick_rank && rank < queued) begin
+          picked = 1'b1;
+          pick_rec = {source_of(j), due.chans[j], due.time_stamp};
+        end
+        rank += 1'b1;
+      end
+    end
+  end
+
+  assign mark_popped = held_q && queue_pop && ahead_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q  <= 1'b0;
+      ahead_q <= '0;
+      mark_q  <= '0;
+    end else if (!capturing || mark_popped) begin
+      held_q <= 1'b0;
+    end else if (held_q) begin
+      ahead_q <= ahead_q - FillW'(queue_pop);
+    end else if (picked) begin
+      held_q  <= 1'b1;
+      ahead_q <= fill_q + pick_rank - FillW'(queue_pop);
+      mark_q  <= pick_rec;
+    end
+  end
+
+  logic p_mark_head;
+
+  assign p_mark_head = !(held_q && ahead_q == '0) || (queue_valid && queue_head == mark_q);
+
   // INDUCTION HELPERS
   // The queue's own occupancy follows the model's, and a capture record can
   // only wait outside ARMED.
@@ -387,6 +450,19 @@ module fv_cti
 
   logic [SumW-1:0] queue_end;
   logic            p_helpers;
+  logic [SumW-1:0] mark_sum;
+  mark_t           mark_place;  // the queue's place that holds the mark
+
+  assign mark_sum = SumW'(u_dut.u_trq.rptr_q) + SumW'(ahead_q);
+
+  always_comb begin
+    mark_place = '0;
+    for (int q = 0; q < Places; q++) begin
+      if (mark_sum == SumW'(q) || mark_sum == SumW'(q + Places)) begin
+        mark_place = u_dut.u_trq.place_q[q];
+      end
+    end
+  end
 
   assign queue_end = SumW'(u_dut.u_trq.rptr_q) + SumW'(u_dut.u_trq.fill_q);
   assign p_helpers = u_dut.u_trq.fill_q == fill_q
@@ -394,7 +470,8 @@ module fv_cti
                      && SumW'(u_dut.u_trq.wptr_q) < SumW'(Places)
                      && SumW'(u_dut.u_trq.wptr_q) == ((queue_end >= SumW'(Places))
                                                       ? queue_end - SumW'(Places) : queue_end)
-                     && !(state_q == StArmed && cap_pend);
+                     && !(state_q == StArmed && cap_pend)
+                     && (!held_q || (ahead_q < fill_q && mark_place == mark_q));
 
   // PROOF FORM
 `ifdef FORMAL
@@ -418,7 +495,7 @@ module fv_cti
       p_handshake : assert (p_ack && p_up_rise && p_up_fall && p_up_hold);
       p_halt_up : assert (p_halt_not_up);
       p_counts : assert (p_merged && p_events);
-      p_records : assert (p_queue_valid && p_lost && p_lost_irq);
+      p_records : assert (p_queue_valid && p_lost && p_lost_irq && p_mark_head);
       p_induction : assert (p_helpers);
     end
   end
@@ -440,6 +517,7 @@ module fv_cti
   `GZ_ASSERT(a_queue_valid, p_queue_valid)
   `GZ_ASSERT(a_lost, p_lost)
   `GZ_ASSERT(a_lost_irq, p_lost_irq)
+  `GZ_ASSERT(a_mark_head, p_mark_head)
   `GZ_ASSERT(a_helpers, p_helpers)
 `ifndef FORMAL
   a_reset_quiet :
@@ -452,6 +530,8 @@ module fv_cti
   `GZ_COVER(c_merge, merge)
   `GZ_COVER(c_up_and_halt, due.up && due.evt[SrcHalt])
   `GZ_COVER(c_partial_loss, capturing && lost_add != '0 && queued != '0)
+  `GZ_COVER(c_mark_behind_capture, picked && capture_exp && pick_rank != '0)
+  `GZ_COVER(c_mark_at_head, mark_popped)
   `GZ_COVER(c_strict_handshake, strict_q && $fell(mon_trig_ack[0]))
 
 endmodule
