@@ -281,7 +281,10 @@ module gz_funnel_regs
   logic wr_ok;
   logic cmd_write;
 
-  assign cmd_format_ok = $onehot(wdata_q[CmdClear:CmdArm]) && (wdata_q & ~CmdFieldMask) == '0;
+  // The command bits are counted rather than passed to $onehot, which the
+  // proof front end does not take in design code.
+  assign cmd_format_ok = $countones(wdata_q[CmdClear:CmdArm]) == 1
+                         && (wdata_q & ~CmdFieldMask) == '0;
   assign arm_ok = (status_i.state == StDisarmed || status_i.state == StStopped) && !status_i.busy;
   assign disarm_ok = status_i.state == StArmed || status_i.state == StPost;
   assign cmd_bad = sel_q[SelCmd] && (!cmd_format_ok || (wdata_q[CmdArm] && !arm_ok) ||
