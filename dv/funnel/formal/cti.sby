@@ -1,14 +1,16 @@
 [options]
 mode prove
-depth 6
+depth 10
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-# k-induction over six steps, longer than the four edges in which the
+# k-induction over ten steps, longer than the four edges in which the
 # matrix's pipeline is refilled from its inputs; with the harness's queue
-# occupancy and capture record helpers the proof is unbounded.
+# occupancy, marked place and capture record helpers the proof is
+# unbounded. Ten steps also let the base case carry a marked record to the
+# queue head. Bitwuzla closes it several times faster than Yices.
 read_slang -DFORMAL -Irtl --top fv_cti rtl/funnel/gz_funnel_pkg.sv rtl/funnel/gz_funnel_trq.sv rtl/funnel/gz_funnel_cti.sv dv/funnel/formal/fv_cti.sv
 prep -top fv_cti
 
