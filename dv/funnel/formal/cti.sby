@@ -1,11 +1,21 @@
+[tasks]
+prove
+reach
+
 [options]
-mode prove
-depth 10
+prove: mode prove
+prove: depth 10
+reach: mode cover
+reach: depth 16
 
 [engines]
 smtbmc bitwuzla
 
 [script]
+# The cover run shows that every source at one edge, a halt event on an
+# upward channel, a merge at the falling edge of trig_o, a capture beside
+# queued records, a partial loss and a marked record at the queue head are
+# reached within 16 steps of reset, so these cases lie inside the proof.
 # k-induction over ten steps, longer than the four edges in which the
 # matrix's pipeline is refilled from its inputs; with the harness's queue
 # occupancy, marked place and capture record helpers the proof is

@@ -1,11 +1,21 @@
+[tasks]
+prove
+reach
+
 [options]
-mode prove
-depth 20
+prove: mode prove
+prove: depth 20
+reach: mode cover
+reach: depth 16
 
 [engines]
 smtbmc bitwuzla
 
 [script]
+# The cover run shows that a PULSE raises trig_o and halts a monitor, that
+# an ARM can fall between an event and its effect edge, that a trigger high
+# at the end of reset is an event and that a capture trigger is reached,
+# all within 16 steps of reset.
 # The trigger ports do not depend on the trace buffer's contents, so its
 # RAM macros are black boxes with free read data.
 read_slang -DFORMAL -Irtl --top fv_cti_top --blackboxed-module fakeram7_2048x39 rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/common/gz_rst_sync.sv rtl/macros/fakeram7_2048x39.sv rtl/funnel/gz_funnel_in.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_trq.sv rtl/funnel/gz_funnel_cti.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv rtl/funnel/gz_funnel_regs.sv rtl/funnel/gz_funnel.sv dv/funnel/formal/fv_cti_top.sv

@@ -294,6 +294,8 @@ module fv_cti
   logic                   trig_ack_q1;
   logic                   merge_q;
   logic                   capture_q;
+  logic                   cap_wait_q;  // record waiting and not granted
+  trig_evt_t              cap_evt_q;
   logic                   clear_q;
   logic [FillW-1:0]       lost_add_q;
   logic [SourceW-1:0]     index_q;
@@ -308,6 +310,8 @@ module fv_cti
       trig_ack_q1 <= 1'b0;
       merge_q     <= 1'b0;
       capture_q   <= 1'b0;
+      cap_wait_q  <= 1'b0;
+      cap_evt_q   <= '0;
       clear_q     <= 1'b0;
       lost_add_q  <= '0;
       index_q     <= '0;
@@ -320,6 +324,8 @@ module fv_cti
       trig_ack_q1 <= trig_ack;
       merge_q     <= merge;
       capture_q   <= capture_exp;
+      cap_wait_q  <= cap_pend && !cap_grant;
+      cap_evt_q   <= cap_evt;
       clear_q     <= clear;
       lost_add_q  <= lost_add;
       index_q     <= events_index_q;
@@ -358,6 +364,7 @@ module fv_cti
   logic p_merged;
   logic p_events;
   logic p_cap_record;
+  logic p_cap_held;
   logic p_queue_valid;
   logic p_lost;
   logic p_lost_irq;
@@ -376,6 +383,7 @@ module fv_cti
                          || events == (clear_q ? '0 : count_up(events_q, FillW'(events_hit)));
   assign p_cap_record  = !capture_q
                          || cap_evt == {due_q.cap_source, due_q.cap_chans, due_q.time_stamp};
+  assign p_cap_held    = !cap_wait_q || (cap_pend && cap_evt == cap_evt_q);
   assign p_queue_valid = queue_valid == (fill_q != '0);
   assign p_lost        = lost == (clear_q ? '0 : count_up(lost_q, lost_add_q));
   assign p_lost_irq    = irq_lost == (lost_add != '0);
@@ -491,12 +499,28 @@ module fv_cti
     if (!rst_ni) begin
       p_reset_quiet : assert (mon_trig_ack == '0 && mon_halt == '0 && !trig);
     end else begin
-      p_latency : assert (p_halt_pulse && p_capture && p_irq_chan && p_trig && p_cap_record);
+      p_latency : assert (p_halt_pulse && p_capture && p_irq_chan && p_trig);
+      p_capture_record : assert (p_cap_record && p_cap_held);
       p_handshake : assert (p_ack && p_up_rise && p_up_fall && p_up_hold);
       p_halt_up : assert (p_halt_not_up);
       p_counts : assert (p_merged && p_events);
       p_records : assert (p_queue_valid && p_lost && p_lost_irq && p_mark_head);
       p_induction : assert (p_helpers);
+    end
+  end
+
+  // reach of the cover run
+  always_comb begin
+    if (rst_ni) begin
+      r_all_sources : cover (&due.evt);
+      r_halt_on_up_channel : cover (due.evt == (Sources'(1) << SrcHalt)
+                                    && (due.fired & cfg.up_mask) != '0);
+      r_merge_at_fall : cover (merge && trig_exp_q && trig_ack);
+      r_capture_and_queue : cover (capture_exp && queued != '0);
+      r_partial_loss : cover (capturing && lost_add != '0 && queued != '0);
+      r_mark_behind_capture : cover (picked && capture_exp && pick_rank != '0);
+      r_mark_at_head : cover (mark_popped);
+      r_strict_ack_fall : cover (strict_q && mon_seen_q[0] && !mon_trig[0]);
     end
   end
 `endif
@@ -514,6 +538,7 @@ module fv_cti
   `GZ_ASSERT(a_merged, p_merged)
   `GZ_ASSERT(a_events, p_events)
   `GZ_ASSERT(a_cap_record, p_cap_record)
+  `GZ_ASSERT(a_cap_held, p_cap_held)
   `GZ_ASSERT(a_queue_valid, p_queue_valid)
   `GZ_ASSERT(a_lost, p_lost)
   `GZ_ASSERT(a_lost_irq, p_lost_irq)

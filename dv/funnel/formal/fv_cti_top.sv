@@ -384,6 +384,28 @@ module fv_cti_top
       p_induction : assert (p_helpers);
     end
   end
+
+  // reach of the cover run
+  logic in_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_reset_q <= 1'b1;
+    end else begin
+      in_reset_q <= in_reset;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      r_pulse_up : cover (due.evt == (Sources'(1) << SrcPulse) && due.up && !trig_exp_q
+                          && !trig_ack);
+      r_pulse_halt : cover (due_q.evt[SrcPulse] && mon_halt != '0);
+      r_arm_in_flight : cover (arm && shadow_q != applied_q && route_q != '0);
+      r_event_at_reset_end : cover (in_reset_q && !in_reset && mon_trig != '0);
+      r_capture : cover (u_dut.capture);
+    end
+  end
 `endif
 
   // SIMULATION FORM
