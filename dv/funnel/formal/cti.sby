@@ -9,7 +9,8 @@ reach: mode cover
 reach: depth 16
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+reach: smtbmc yices
 
 [script]
 # The cover run shows that every source at one edge, a halt event on an

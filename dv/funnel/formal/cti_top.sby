@@ -9,7 +9,7 @@ reach: mode cover
 reach: depth 16
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 # The cover run shows that a PULSE raises trig_o and halts a monitor, that

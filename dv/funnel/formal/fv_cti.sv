@@ -393,7 +393,6 @@ module fv_cti
   // of the queue, where it must show its source, channels and time. Its
   // place is the model's occupancy plus the records queued ahead of it in
   // source order, the capture record left out.
-  localparam int unsigned PlaceW = $clog2(Places);
 
   typedef struct packed {
     logic [SourceW-1:0]  source;
