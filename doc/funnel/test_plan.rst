@@ -321,26 +321,22 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/funnel/coverage/exclusions.txt`` lists what is left out of the count,
-each entry with its reason. No line or branch is excluded. Two RTL cover
-points are, because no stimulus can hit them:
-
-- ``c_back_to_back`` of the register file asks for an access cycle in the
-  cycle after a completed transfer. APB4 starts every transfer with a setup
-  cycle, so a compliant manager never produces it. The test-plan point
-  ``apb_back_to_back`` counts what was meant instead, a setup cycle right
-  after a completed transfer.
-- ``c_every_place`` of the trigger-record queue asks for all ``Inputs`` + 4
-  places to be written at one edge, but one edge has at most ``Inputs`` + 2
-  events. A full queue is covered by ``c_full_pop``.
+each entry with its reason. It is empty: no line, branch or cover point is
+excluded. Two RTL cover points that no stimulus could hit were corrected
+instead. ``c_back_to_back`` of the register file now asks for a completed
+transfer, a setup cycle and an access cycle in a row, as APB4 has them, and
+``c_every_source_kept`` of the trigger-record queue asks for every source's
+record queued at one edge (``Inputs`` + 2 places), which is the most one
+edge can bring.
 
 Figures
 ~~~~~~~
 
 The last ``make funnel-coverage`` ran 98 Verilator rows and measured 99.4%
 of lines (665 of 669) and 99.0% of branches (202 of 204). Every RTL cover
-point that is not excluded was hit, and so was each of the 44 test-plan
-points. With ``JOBS=3`` and an empty build folder the run took 6 minutes
-16 seconds on a shared machine.
+point was hit, and so was each of the 44 test-plan points. With ``JOBS=3``
+and an empty build folder the run took 6 minutes 16 seconds on a shared
+machine.
 
 The RTL points ``c_every_source`` and ``c_full_stop_free`` were first hit by
 the unit testbenches alone. The tests ``top_every_source`` and
