@@ -1,24 +1,35 @@
 [tasks]
 write
 free
+free_wide
 post
 data
 
 [options]
 mode prove
-data: depth 4
+free: depth 2
+free_wide: depth 2
+data: depth 2
 
 [engines]
 write: abc pdr
-free: abc pdr
+free: smtbmc yices
+free_wide: smtbmc yices
 post: abc pdr
 data: smtbmc yices
 
 [script]
+# Every task is an unbounded proof on eight entries, so each bank is four
+# words of the RAM wrapper's flop form; the macro tiling is not in any proof.
+# The write and post tasks close by PDR. The free and data tasks close by
+# 2-induction on the harness's FIFO and RAM invariants, with the write
+# properties assumed in the data task. free_wide repeats the free task on
+# 32 entries. PDR needed nine and a half minutes for the free task alone.
 write: read_slang -DFORMAL -DFV_WRITE -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
-free: read_slang -DFORMAL -DFV_FREE -DFV_ENTRIES=4 -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
+free: read_slang -DFORMAL -DFV_FREE -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
+free_wide: read_slang -DFORMAL -DFV_FREE -DFV_ENTRIES=32 -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
 post: read_slang -DFORMAL -DFV_POST -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
-data: read_slang -DFORMAL -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
+data: read_slang -DFORMAL -DFV_DATA -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
 # read_slang keeps the anyseq attribute but drives the wire with x, so the
 # free record data are given a driver of their own here.
 setundef -anyseq a:anyseq %ci1

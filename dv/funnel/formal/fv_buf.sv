@@ -1,4 +1,4 @@
-// Harness for gz_funnel_buf with the merge and capture control: write order, bank sharing, frees and read data.
+// Harness for gz_funnel_buf with the merge and capture control: write order, frees, read data and post count.
 module fv_buf
   import gz_funnel_pkg::*;
 (
@@ -10,7 +10,7 @@ module fv_buf
   `include "gz_assert.svh"
 
   localparam int unsigned Inputs = 2;
-  // The proof takes eight entries, so each bank is four words of the RAM
+  // The proofs take eight entries (or FV_ENTRIES), so each bank is the RAM
   // wrapper's flop form. The simulator keeps the smallest legal size, 1,024,
   // on the macros, because the capture control refuses less.
 `ifdef FV_ENTRIES
@@ -433,6 +433,56 @@ module fv_buf
     read_data          = !(rd_done && expect_valid_q) || hold == expect_q;
   end
 
+  // FIFO INVARIANTS
+  // The held entries are the level's window below the write pointer, the
+  // read pointer is one past the oldest while its fetch is in flight, and
+  // the granted level leaves room for the funnel records still to come.
+  typedef struct packed {
+    logic window;
+    logic read_pointer;
+    logic committed;
+    logic room;
+    logic kept;
+    logic records;
+    logic read_pipe;
+  } fifo_inv_t;
+
+  fifo_inv_t        fifo_inv;
+  logic [LvlW-1:0]  level;
+  logic [AddrW-1:0] oldest;
+  logic             reading;
+  logic [LvlW+1:0]  reserved;
+
+  assign level   = u_cap.level_q;
+  assign oldest  = u_cap.wrptr_q - AddrW'(level);
+  assign reading = fetch_busy_q && !loaded_q;
+  assign reserved = (LvlW + 2)'(u_cap.glevel_q)
+                    + (LvlW + 2)'(u_cap.stop_pend_q || capturing)
+                    + (LvlW + 2)'(u_cap.cap_pend_q || (capturing && !u_cap.cap_done_q));
+
+  always_comb begin
+    fifo_inv.window = 1'b1;
+    for (int i = 0; i < Entries; i++) begin
+      fifo_inv.window &= held_q[i] == (cfg_q.fifo && LvlW'(AddrW'(u_cap.wrptr_q - 1'b1 - AddrW'(i))) < level);
+    end
+    fifo_inv.read_pointer = !cfg_q.fifo || u_cap.rdptr_q == oldest + AddrW'(reading)
+                            && (!reading || fetch_index_q == oldest && level != '0);
+    fifo_inv.committed    = cfg_q.fifo ? u_cap.glevel_q == level + LvlW'(u_cap.wr_pend_q)
+                                       : u_cap.glevel_q == '0;
+    fifo_inv.room         = u_cap.room_q == (u_cap.fill < (LvlW + 1)'(Entries));
+    fifo_inv.kept         = !cfg_q.fifo || reserved <= (LvlW + 2)'(Entries);
+    fifo_inv.records      = u_cap.cap_pend_q == cap_pend_q && !(u_cap.cap_pend_q && u_cap.cap_done_q)
+                            && (!u_cap.stop_pend_q || state == StStopped)
+                            && (!u_cap.cap_pend_q || state != StArmed)
+                            && (!u_cap.cap_done_q || state != StArmed)
+                            && (!u_cap.start_pend_q || state == StArmed && u_cap.glevel_q == '0
+                                && level == '0 && !u_cap.wr_pend_q && u_cap.wrptr_q == '0);
+    fifo_inv.read_pipe    = fetch_busy_q == (u_buf.rd_pend_q || u_buf.rd_load_q || u_buf.rd_done_q)
+                            && (!u_buf.rd_done_q || loaded_q)
+                            && (!(u_buf.rd_pend_q || u_buf.rd_load_q) || !loaded_q)
+                            && (!fetch_busy_q || u_buf.rd_addr_q == fetch_index_q);
+  end
+
   // PROOF FORM
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -448,6 +498,7 @@ module fv_buf
   end
 
   // RAM INVARIANTS
+`ifdef FV_DATA
   // Every word written since reset holds its reference entry, and the read
   // in flight has its fetch's index and, once read, its data.
   localparam int unsigned Rows = Entries / 2;
@@ -472,16 +523,17 @@ module fv_buf
   assign read_addr_ok = !in_flight || u_buf.rd_addr_q == fetch_index_q;
   assign read_word_ok = !u_buf.rd_load_q || !written_q[fetch_index_q]
                         || u_buf.bank_rdata[fetch_index_q[0]] == ref_q[fetch_index_q];
+`endif
 
   always_comb begin
     if (rst_ni) begin
 `ifdef FV_WRITE
       p_write : assert (&write);
 `elsif FV_FREE
-      p_free : assert (&held);
+      p_free : assert (&held && &fifo_inv);
 `elsif FV_POST
       p_post : assert (&post);
-`else
+`elsif FV_DATA
       // The write properties are proven by the write task and assumed here.
       a_write : assume (&write);
       p_read_data : assert (read_data && &ram_ok && read_pipe_ok && read_addr_ok && read_word_ok);
@@ -508,6 +560,7 @@ module fv_buf
   `GZ_ASSERT(a_stop_last, post.stop_last)
   `GZ_ASSERT(a_stop_entries, post.stop_entries)
   `GZ_ASSERT(a_read_data, read_data)
+  `GZ_ASSERT(a_fifo_invariants, &fifo_inv)
   `GZ_COVER(c_read_waits, u_buf.rd_pend_q && u_buf.rd_blocked)
   `GZ_COVER(c_fifo_full, cfg_q.fifo && held_count == LvlW'(Entries))
   `GZ_COVER(c_post_stop, stop_write && stop_written.reason == StopPostCount && post_q != '0)
