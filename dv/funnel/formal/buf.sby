@@ -4,9 +4,16 @@ free
 free_wide
 post
 data
+reach
 
 [options]
-mode prove
+write: mode prove
+free: mode prove
+free_wide: mode prove
+post: mode prove
+data: mode prove
+reach: mode cover
+reach: depth 24
 free: depth 2
 free_wide: depth 2
 data: depth 2
@@ -17,6 +24,7 @@ free: smtbmc yices
 free_wide: smtbmc yices
 post: abc pdr
 data: smtbmc yices
+reach: smtbmc yices
 
 [script]
 # Every task is an unbounded proof on eight entries, so each bank is four
@@ -25,11 +33,16 @@ data: smtbmc yices
 # 2-induction on the harness's FIFO and RAM invariants, with the write
 # properties assumed in the data task. free_wide repeats the free task on
 # 32 entries. PDR needed nine and a half minutes for the free task alone.
+# The reach task shows within 24 steps of reset a full FIFO, a stop when full
+# after the capture record, a stop after the largest post count, a read that
+# waits for a write, a grant at the edge after a free, and a read of written
+# data in circular mode.
 write: read_slang -DFORMAL -DFV_WRITE -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
 free: read_slang -DFORMAL -DFV_FREE -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
 free_wide: read_slang -DFORMAL -DFV_FREE -DFV_ENTRIES=32 -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
 post: read_slang -DFORMAL -DFV_POST -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
 data: read_slang -DFORMAL -DFV_DATA -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
+reach: read_slang -DFORMAL -DFV_REACH -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
 # read_slang keeps the anyseq attribute but drives the wire with x, so the
 # free record data are given a driver of their own here.
 setundef -anyseq a:anyseq %ci1

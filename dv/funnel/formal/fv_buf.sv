@@ -238,9 +238,7 @@ module fv_buf
     end else begin
       if (fetch) begin
         fetch_index_q <= rdptr;
-      end
-      if (fetch) begin
-        age_q <= 2'd1;
+        age_q         <= 2'd1;
       end else if (rd_done) begin
         age_q <= '0;
       end else if (age_q != '0 && age_q != 2'd3) begin
@@ -261,6 +259,8 @@ module fv_buf
   logic [Entries-1:0] held_q;
   logic               freed_q;
   logic [  AddrW-1:0] freed_index_q;
+  logic               freed_late_q;
+  logic [  AddrW-1:0] freed_late_index_q;
   logic               free;
   logic [   LvlW-1:0] held_count;
 
@@ -268,12 +268,16 @@ module fv_buf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q        <= '0;
-      freed_q       <= 1'b0;
-      freed_index_q <= '0;
+      held_q             <= '0;
+      freed_q            <= 1'b0;
+      freed_index_q      <= '0;
+      freed_late_q       <= 1'b0;
+      freed_late_index_q <= '0;
     end else begin
-      freed_q       <= free;
-      freed_index_q <= fetch_index_q;
+      freed_q            <= free;
+      freed_index_q      <= fetch_index_q;
+      freed_late_q       <= freed_q;
+      freed_late_index_q <= freed_index_q;
       if (arm || !cfg_q.fifo) begin
         held_q <= '0;
       end else begin
@@ -533,6 +537,15 @@ module fv_buf
       p_free : assert (&held && &fifo_inv);
 `elsif FV_POST
       p_post : assert (&post);
+`elsif FV_REACH
+      r_fifo_full : cover (cfg_q.fifo && held_count == LvlW'(Entries));
+      r_full_stop : cover (stop_write && stop_written.reason == StopFull && cap_written_q);
+      r_post_stop : cover (stop_write && stop_written.reason == StopPostCount
+                           && PtrW'(post_q) == PtrW'(Entries - 2));
+      r_read_waits : cover (cfg_q.fifo && u_buf.rd_pend_q && u_buf.rd_blocked);
+      r_write_after_free : cover (cfg_q.fifo && wr_valid && freed_late_q && cap_written_q
+                                  && held_count == LvlW'(Entries - 2));
+      r_read_written : cover (rd_done && expect_valid_q && !cfg_q.fifo);
 `elsif FV_DATA
       // The write properties are proven by the write task and assumed here.
       a_write : assume (&write);
@@ -565,6 +578,7 @@ module fv_buf
   `GZ_COVER(c_fifo_full, cfg_q.fifo && held_count == LvlW'(Entries))
   `GZ_COVER(c_post_stop, stop_write && stop_written.reason == StopPostCount && post_q != '0)
   `GZ_COVER(c_disarm_in_post, stop_write && stop_written.reason == StopDisarm && cap_written_q)
-  `GZ_COVER(c_write_after_free, cfg_q.fifo && wr_valid && held_q == '0 && written_q[wr_addr])
+  `GZ_COVER(c_write_after_free, cfg_q.fifo && wr_valid && freed_late_q && cap_written_q
+                                && held_count == LvlW'(Entries - 2))
 
 endmodule

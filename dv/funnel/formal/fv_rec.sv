@@ -332,6 +332,10 @@ module fv_rec
 `ifdef FV_CONTROL
       p_control : assert (&{props.one_grant, props.write_held, props.req_held, props.held_max,
                             props.track_ahead, props.wait_bound});
+`elsif FV_REACH
+      r_track_old : cover (track_last && track_old_q);
+      r_track_behind_one : cover (start && held_q[pick_in] == HeldW'(2) && write[pick_in]);
+      r_wait_full : cover (wait_q[0] == WaitW'(Inputs) && in_grant[0]);
 `else
       // The control properties are proven by the control task and assumed
       // here, where the data are proven by induction.
@@ -352,7 +356,7 @@ module fv_rec
   `GZ_ASSERT(a_wait_bound, props.wait_bound)
   `GZ_ASSERT(a_invariants, &inv)
   `GZ_COVER(c_track_written, track_last)
-  `GZ_COVER(c_track_behind_two, start && held_q[pick_in] == HeldW'(2) && !write[pick_in])
+  `GZ_COVER(c_track_behind_one, start && held_q[pick_in] == HeldW'(2) && write[pick_in])
   `GZ_COVER(c_track_old, track_last && track_old_q)
   `GZ_COVER(c_wait_full, wait_q[0] == WaitW'(Inputs) && in_grant[0])
 
