@@ -1,4 +1,4 @@
-// Harness for gz_funnel_in and gz_funnel_arb: one tracked record per input, from its take to its write.
+// Harness for gz_funnel_in and gz_funnel_arb: a tracked record of any input, from its take to its write.
 module fv_rec
   import gz_funnel_pkg::*;
 (
@@ -227,6 +227,9 @@ module fv_rec
   end
 
   // PROPERTIES
+  // Loss, duplication and reorder each put another record at the tracked
+  // record's place. A record left behind in a skid buffer breaks req_held, or
+  // wait_bound once ordinary grants go on without it.
   typedef struct packed {
     logic one_grant;
     logic write_held;
