@@ -70,6 +70,8 @@ module fv_buf
   logic                        fetch_busy_q;
   logic                        cap_pend_q;  // the matrix's capture register
   logic [               2:0]   command;
+  logic [        PtrW-1:0]     post_count;
+  logic [        PtrW-1:0]     post_wide;
 
   assign capturing = state == StArmed || state == StPost;
   assign command   = free_i[2:0];
@@ -79,6 +81,16 @@ module fv_buf
   assign fetch     = command == 3'd3 && fetch_ok && !fetch_busy_q;
   assign rdptr_we  = command == 3'd4 && !cfg_q.fifo && !fetch_busy_q;
   assign capture   = state == StArmed && !cap_pend_q && &free_i[11:8] && !long_q;
+
+  // Mostly short post counts, so that captures end often in simulation too.
+  // FV_SHORT_POST keeps only these, from 0 to 7.
+  assign post_wide  = free_i[39:26];
+`ifdef FV_SHORT_POST
+  assign post_count = PtrW'(free_i[16:14]);
+`else
+  assign post_count = !free_i[40] ? PtrW'(free_i[16:14])
+                    : (post_wide > PtrW'(Entries - 2)) ? PtrW'(Entries - 2) : post_wide;
+`endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,8 +103,7 @@ module fv_buf
         long_q           <= &free_i[25:24];
         cfg_q.fifo       <= free_i[12];
         cfg_q.stop_full  <= free_i[13];
-        cfg_q.post_count <= (PtrW'(free_i[16:14]) > PtrW'(Entries - 2)) ? PtrW'(Entries - 2)
-                                                                      : PtrW'(free_i[16:14]);
+        cfg_q.post_count <= post_count;
       end
       if (fetch) begin
         fetch_busy_q <= 1'b1;
