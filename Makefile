@@ -72,7 +72,7 @@ include tools/tools.mk
 CI_JOBS ?= 3
 CI_TARGETS := formal lint test elab coverage mutants \
   lat-lint lat-test lat-elab lat-coverage lat-mutants \
-  funnel-lint funnel-test funnel-elab funnel-mutants funnel-coverage
+  funnel-lint funnel-test funnel-elab funnel-mutants funnel-coverage funnel-formal
 
 ci:
 	$(MAKE) lat-formal
