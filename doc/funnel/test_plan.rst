@@ -373,6 +373,114 @@ and ``TRIG_REC_LOST`` (one branch each, and ``c_taken_full``), which the
 top level cannot reach (see Not tested). The unit testbenches of the input
 port and the cross-trigger matrix preset those counters and reach it.
 
+Formal proofs
+-------------
+
+``make funnel-formal`` runs every SymbiYosys file of ``dv/funnel/formal``
+and then every harness in the simulator (two seeds of 20,000 cycles under
+``tb_formal``, with resets in mid-traffic). It is part of ``make ci``. Each
+harness drives its units from free inputs, keeps the shadow state that its
+properties need, and states every property twice: as an immediate assertion
+for the prover and as a concurrent assertion for the simulator. Beside each
+proof a cover run from reset shows that the cases the properties are about
+are reached. Every proof below is unbounded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Units and size
+     - Engine
+     - Properties
+   * - ``rec:control``
+     - ``gz_funnel_in`` and ``gz_funnel_arb``, ``Inputs`` 3, a reduced run
+       state from the harness
+     - PDR
+     - at most one grant an edge; a write of input n only while a record of
+       n is in flight; an input requests exactly while it holds records not
+       yet in the write register; a requesting input waits at most
+       ``Inputs`` other ordinary grants
+   * - ``rec:data``
+     - as ``rec:control``, its control properties assumed
+     - 4-induction
+     - a tracked record (any input, any place in its input's order, all 128
+       bits free) reaches the write register once, in its input's order,
+       with its data, input number and old bit
+   * - ``buf:write``
+     - ``gz_funnel_cap`` and ``gz_funnel_buf``, 1,024 entries, free
+       requesters, macros cut with free read data
+     - PDR
+     - every grant is written at the next edge to the next index since ARM;
+       a read and a write never share a bank in one cycle; the load comes 2
+       or 3 cycles after the fetch
+   * - ``buf:free``, ``buf:free_wide``
+     - as ``buf:write``, 8 and 32 entries in the wrapper's flop form
+     - 2-induction
+     - FIFO mode: a held entry is never overwritten, the entry freed at the
+       last edge is not written at this one, a fetch reads a held entry, and
+       ``BUF_LEVEL`` equals the held count
+   * - ``buf:post``, ``buf:post_full``
+     - as ``buf:write``, 8 entries with every ``POST_COUNT``, and 1,024
+       entries with ``POST_COUNT`` 0 to 7
+     - PDR
+     - exactly ``POST_COUNT`` entries between the capture record and a
+       post-count STOP, at most that many for the other reasons; the
+       capture record is written once and before STOP; nothing is written
+       after STOP until ARM
+   * - ``buf:data``
+     - as ``buf:free``, 8 entries, write properties assumed
+     - 2-induction
+     - a fetch returns the last entry written at its index before the bank
+       read
+   * - ``cti:prove``
+     - ``gz_funnel_cti`` with ``gz_funnel_trq``, ``Inputs`` 3, run state,
+       grants, pops and ARM from a harness model
+     - 10-induction
+     - every event (monitor rise, ``halt_i`` rise, PULSE) acts exactly at
+       the fourth edge after its sampling edge under the masks in force at
+       that edge: ``mon_halt_o``, the capture trigger, the channel interrupt
+       bits and ``trig_o`` when the upward pair is free; the capture record
+       and its hold until granted; ``mon_trig_ack_o`` follows
+       ``mon_trig_i`` by one edge; ``trig_o`` rises only with the
+       acknowledgement low and falls only after it is high; ``trig_o``
+       rises only for an event other than ``halt_i``; ``EVENTS``,
+       ``TRIG_MERGED`` and ``TRIG_REC_LOST`` with saturation and CLEAR;
+       queue occupancy, and a tracked record reaching the queue head in
+       source order; outputs low in reset
+   * - ``cti_top:prove``
+     - the whole ``gz_funnel``, ``Inputs`` 2, 1,024 entries, macros cut
+     - 20-induction
+     - the same latency, handshake and ``halt_i`` rules at the pins, with
+       PULSE from the edge that completes its APB write, masks written with
+       lane strobes and applied at an accepted ARM, and events at the first
+       edge after reset
+
+The whole proof takes about one minute with ``JOBS=3`` (``buf:data`` 48 s,
+``cti:prove`` 19 s, every other task under 15 s). The harnesses were
+checked against deliberate faults in scratch copies of the RTL, none of
+which was committed. All 20 in the matrix were caught. Of about 25 on the
+record path, 21 were caught, two could not be reached, and one removed
+stop-when-full, which no proof here states.
+
+What the proofs leave open:
+
+- The RTL's own concurrent assertions are dropped without a message by the
+  proof front end, so only the harnesses' assertions are proven. The RTL
+  assertions run in every simulation.
+- The record path is proven in two parts that meet at the merge's write
+  register: skid buffers and merge in ``rec``, write register to buffer
+  index in ``buf`` with free requesters. The wiring of the top is proven
+  only for the trigger pins (``cti_top``).
+- The matrix's neighbours, and those of the buffer, are harness models of
+  legal behaviour, not the RTL.
+- The sizes lie below the specification's: ``Inputs`` 2 and 3, and the
+  FIFO and data proofs on 8 and 32 entries, below the 1,024 that the
+  capture control accepts in simulation. The free proof did not close on
+  1,024 entries in 10 minutes, nor the full ``POST_COUNT`` range in 14.
+- STOP's entry count is compared on its low 4 bits. No proof states
+  progress of ordinary grants beyond the bounded wait, the macro tiling,
+  the TRIGGER record's path after the queue head, or a cascade of funnels.
+
 Not tested
 ----------
 
