@@ -242,12 +242,16 @@ module gz_funnel_cti
   end
 
   // TIMESTAMP
-  // The counter steps once an edge, so now_i - 3 registered here is the
-  // sampling edge's time in the cycle that ends with the effect edge.
+  // The counter steps once an edge, so now_i - 3 is the sampling edge's time
+  // in the cycle that ends with the effect edge. It is taken as the copy of
+  // the last edge minus 2, because the 64-bit subtract behind the counter's
+  // own incrementer was the longest path of the block.
+  logic [TsW-1:0] now_late_q;  // now_i one edge old
   logic [TsW-1:0] stamp_q;
 
   always_ff @(posedge clk_i) begin
-    stamp_q <= now_i - TsW'(TrigLatency - 1);
+    now_late_q <= now_i;
+    stamp_q    <= now_late_q - TsW'(TrigLatency - 2);
   end
 
   // TRIGGER RECORDS
@@ -420,6 +424,7 @@ module gz_funnel_cti
   // pipeline
   `GZ_ASSERT(a_effect_latency, effect_q.evt == evt_hist_q[TrigLatency-1])
   `GZ_ASSERT(a_now_steps, $past(rst_ni) |-> now_i == $past(now_i) + 1'b1)
+  `GZ_ASSERT(a_stamp, $past(rst_ni, 2) |-> stamp_q == now_i - TsW'(TrigLatency))
   `GZ_ASSERT(a_cap_first, effect_q.cap_any == |(effect_q.cap_first & effect_q.evt))
 
   // capture record
