@@ -392,6 +392,53 @@ module fv_buf
     end
   end
 
+  // FULL MODEL
+  // The granted level plus the entries kept for the capture record and STOP,
+  // as they stand after the last edge, and the stops due at the last edge.
+  logic            ordinary;
+  logic            cap_granted_q;
+  logic [PtrW-1:0] ordinary_q;  // ordinary grants since the capture record's
+  logic            post_end;
+  logic [LvlW+1:0] taken;
+  logic            full;
+  logic            full_q;
+  logic            was_capturing_q;
+  logic            disarm_q;
+  logic            post_end_q;
+
+  assign ordinary = in_grant != '0 || queue_pop;
+  assign taken    = (LvlW + 2)'(held_count) + (LvlW + 2)'(cfg_q.fifo && granted_q)
+                    + (cap_granted_q ? (LvlW + 2)'(1) : (LvlW + 2)'(2));
+  assign full     = taken >= (LvlW + 2)'(Entries);
+  assign post_end = capturing && (cap_grant && cfg_q.post_count == '0
+                                  || ordinary && cap_granted_q
+                                     && ordinary_q + 1'b1 == cfg_q.post_count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_granted_q   <= 1'b0;
+      ordinary_q      <= '0;
+      full_q          <= 1'b0;
+      was_capturing_q <= 1'b0;
+      disarm_q        <= 1'b0;
+      post_end_q      <= 1'b0;
+    end else begin
+      if (arm) begin
+        cap_granted_q <= 1'b0;
+        ordinary_q    <= '0;
+      end else if (cap_grant) begin
+        cap_granted_q <= 1'b1;
+        ordinary_q    <= '0;
+      end else if (ordinary && cap_granted_q) begin
+        ordinary_q <= ordinary_q + 1'b1;
+      end
+      full_q          <= cfg_q.fifo && capturing && full;
+      was_capturing_q <= capturing;
+      disarm_q        <= disarm;
+      post_end_q      <= post_end;
+    end
+  end
+
   // PROPERTIES
   typedef struct packed {
     logic one_grant;
@@ -418,10 +465,23 @@ module fv_buf
     logic stop_entries;
   } post_t;
 
-  write_t write;
-  free_t  held;
-  post_t  post;
-  logic   read_data;
+  typedef struct packed {
+    logic stop_when;
+    logic stop_reason;
+    logic bound;
+    logic no_room;
+    logic room_grant;
+    logic record_granted;
+    logic post_left;
+  } full_t;
+
+  write_t       write;
+  free_t        held;
+  post_t        post;
+  full_t        ending;
+  logic         read_data;
+  logic         stop_due;
+  stop_reason_e reason_due;
 
   always_comb begin
     write.one_grant    = (grants & (grants - 1'b1)) == '0;
@@ -446,6 +506,25 @@ module fv_buf
     post.stop_entries  = !stop_write || LowW'(stop_written.entries) == entries_q + 1'b1;
 
     read_data          = !(rd_done && expect_valid_q) || hold == expect_q;
+
+    // A capture ends at exactly the edges its reasons give, named by the
+    // first of them, and an ordinary grant needs room in FIFO mode.
+    stop_due              = disarm_q || post_end_q || cfg_q.fifo && cfg_q.stop_full && full;
+    reason_due            = disarm_q ? StopDisarm : post_end_q ? StopPostCount : StopFull;
+    ending.stop_when      = !was_capturing_q || (state == StStopped) == stop_due;
+    ending.stop_reason    = !(was_capturing_q && state == StStopped) || status.reason == reason_due;
+    ending.bound          = !(cfg_q.fifo && capturing) || taken <= (LvlW + 2)'(Entries);
+    ending.no_room        = !ordinary || capturing && !(cfg_q.fifo && full);
+    ending.room_grant     = !(capturing && !(cfg_q.fifo && full) && (in_req != '0 || queue_valid)
+                              && !start_pend && !cap_pend_q) || ordinary;
+
+    // The model's capture record and post count agree with the capture
+    // control, for the induction.
+    ending.record_granted = cap_granted_q == u_cap.cap_done_q
+                            && (state != StPost || u_cap.cap_pend_q || cap_granted_q);
+    ending.post_left      = !(capturing && cap_granted_q)
+                            || ordinary_q < cfg_q.post_count
+                               && u_cap.post_left_q == cfg_q.post_count - ordinary_q;
   end
 
   // FIFO INVARIANTS
@@ -548,6 +627,8 @@ module fv_buf
       p_free : assert (&held && &fifo_inv);
 `elsif FV_POST
       p_post : assert (&post);
+`elsif FV_FULL
+      p_full : assert (&ending && &held && &fifo_inv);
 `elsif FV_REACH
       r_fifo_full : cover (cfg_q.fifo && held_count == LvlW'(Entries));
       r_full_stop : cover (stop_write && stop_written.reason == StopFull && cap_written_q);
@@ -557,6 +638,7 @@ module fv_buf
       r_write_after_free : cover (cfg_q.fifo && wr_valid && freed_late_q && cap_written_q
                                   && held_count == LvlW'(Entries - 2));
       r_read_written : cover (rd_done && expect_valid_q && !cfg_q.fifo);
+      r_hold_resume : cover (cfg_q.fifo && !cfg_q.stop_full && full_q && ordinary && cap_granted_q);
 `elsif FV_DATA
       // The write properties are proven by the write task and assumed here.
       a_write : assume (&write);
@@ -584,11 +666,17 @@ module fv_buf
   `GZ_ASSERT(a_stop_last, post.stop_last)
   `GZ_ASSERT(a_stop_entries, post.stop_entries)
   `GZ_ASSERT(a_read_data, read_data)
+  `GZ_ASSERT(a_stop_when, ending.stop_when)
+  `GZ_ASSERT(a_stop_reason, ending.stop_reason)
+  `GZ_ASSERT(a_full_bound, ending.bound)
+  `GZ_ASSERT(a_no_room, ending.no_room)
+  `GZ_ASSERT(a_room_grant, ending.room_grant)
   `GZ_ASSERT(a_fifo_invariants, &fifo_inv)
   `GZ_COVER(c_read_waits, u_buf.rd_pend_q && u_buf.rd_blocked)
   `GZ_COVER(c_fifo_full, cfg_q.fifo && held_count == LvlW'(Entries))
   `GZ_COVER(c_post_stop, stop_write && stop_written.reason == StopPostCount && post_q != '0)
   `GZ_COVER(c_disarm_in_post, stop_write && stop_written.reason == StopDisarm && cap_written_q)
+  `GZ_COVER(c_hold_resume, cfg_q.fifo && !cfg_q.stop_full && full_q && ordinary)
   `GZ_COVER(c_write_after_free, cfg_q.fifo && wr_valid && freed_late_q && cap_written_q
                                 && held_count == LvlW'(Entries - 2))
 
