@@ -333,7 +333,7 @@ Figures
 ~~~~~~~
 
 The last ``make funnel-coverage`` ran 98 Verilator rows and measured 99.4%
-of lines (665 of 669) and 99.0% of branches (202 of 204). Every RTL cover
+of lines (666 of 670) and 99.0% of branches (202 of 204). Every RTL cover
 point was hit, and so was each of the 44 test-plan points. With ``JOBS=3``
 and an empty build folder the run took 6 minutes 16 seconds on a shared
 machine.
@@ -427,6 +427,25 @@ are reached. Every proof below is unbounded.
        post-count STOP, at most that many for the other reasons; the
        capture record is written once and before STOP; nothing is written
        after STOP until ARM
+   * - ``buf:full``, ``buf:full_wide``
+     - as ``buf:free``, 8 and 32 entries
+     - 2-induction
+     - after an edge taken while ARMED or POST the state is STOPPED exactly
+       when there was a DISARM, the post count ended, or FIFO mode with
+       stop-when-full has granted level and kept entries reaching
+       ``Entries``, with the first of these as the reason; granted level
+       and kept entries never pass ``Entries``; an ordinary grant only
+       while capturing and, in FIFO mode, with room, so hold mode writes
+       nothing while full; with room and a request an ordinary grant is
+       made, so writes resume after a free
+   * - ``path:prove``
+     - ``gz_funnel_in``, ``gz_funnel_arb``, ``gz_funnel_cap`` and
+       ``gz_funnel_buf`` together, ``Inputs`` 3, 8 entries in the wrapper's
+       flop form
+     - 4-induction
+     - a tracked record is written once, in its input's order, at the index
+       of its place in the write order since ARM, with its data and old
+       bit, and its RAM word holds it until that index is written again
    * - ``buf:data``
      - as ``buf:free``, 8 entries, write properties assumed
      - 2-induction
@@ -455,31 +474,36 @@ are reached. Every proof below is unbounded.
        lane strobes and applied at an accepted ARM, and events at the first
        edge after reset
 
-The whole proof takes about one minute with ``JOBS=3`` (``buf:data`` 48 s,
-``cti:prove`` 19 s, every other task under 15 s). The harnesses were
-checked against deliberate faults in scratch copies of the RTL, none of
-which was committed. All 20 in the matrix were caught. Of about 25 on the
-record path, 21 were caught, two could not be reached, and one removed
-stop-when-full, which no proof here states.
+The whole run takes about one and a half minutes with ``JOBS=2``
+(``buf:data`` 48 to 67 s, ``cti:prove`` 19 s, every other task under 15 s).
+The harnesses were checked against deliberate faults in scratch copies of
+the RTL, none of which was committed. All 20 in the matrix were caught. Of
+about 25 on the record path, 21 were caught and two could not be reached;
+the last removed stop-when-full, which ``buf:full`` now catches, as it
+catches a ``stop`` without the full term. Three more faults on the path
+(the head slot loaded from the source, the write pointer kept at ARM, the
+bank row taken from the read address) fail ``path:prove``.
 
 What the proofs leave open:
 
-- The RTL's own concurrent assertions are dropped without a message by the
-  proof front end, so only the harnesses' assertions are proven. The RTL
-  assertions run in every simulation.
-- The record path is proven in two parts that meet at the merge's write
-  register: skid buffers and merge in ``rec``, write register to buffer
-  index in ``buf`` with free requesters. The wiring of the top is proven
+- The RTL's own concurrent assertions are not proven. The proof front end
+  defines ``SYNTHESIS``, under which the assertion macros are empty.
+  Without it the front end refuses implication, ``$stable``, ``$onehot0``
+  and ``$isunknown`` in a property, and takes only a plain expression with
+  ``$past``. The RTL assertions run in every simulation, and the harnesses
+  state the properties above in their own words.
+- The neighbours of each harness are models of legal behaviour, not the
+  RTL: the register file and the matrix for the record path, the capture
+  control and the merge for the matrix. The wiring of the top is proven
   only for the trigger pins (``cti_top``).
-- The matrix's neighbours, and those of the buffer, are harness models of
-  legal behaviour, not the RTL.
 - The sizes lie below the specification's: ``Inputs`` 2 and 3, and the
-  FIFO and data proofs on 8 and 32 entries, below the 1,024 that the
-  capture control accepts in simulation. The free proof did not close on
-  1,024 entries in 10 minutes, nor the full ``POST_COUNT`` range in 14.
-- STOP's entry count is compared on its low 4 bits. No proof states
-  progress of ordinary grants beyond the bounded wait, the macro tiling,
-  the TRIGGER record's path after the queue head, or a cascade of funnels.
+  FIFO, stop, path and data proofs on 8 and 32 entries, below the 1,024
+  that the capture control accepts in simulation. The free proof did not
+  close on 1,024 entries in 10 minutes, nor the full ``POST_COUNT`` range
+  in 14.
+- STOP's entry count is compared on its low 4 bits. No proof states the
+  macro tiling, the data of TRIGGER records after the queue head, or a
+  cascade of funnels.
 
 Not tested
 ----------
