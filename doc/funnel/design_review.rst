@@ -5,7 +5,8 @@ The plan of the trace funnel was reviewed before any of its
 RTL was written. Each row is a case in which the planned behaviour lost or
 misplaced an entry or a trigger, and the fix is the rule that the interface
 specification now states. Every fix has a directed test at the top level,
-except F5, which needs two funnels and is a system test.
+except F5, which needs two funnels and is a system test. Where a proof of
+``make funnel-formal`` states the rule, it is named beside the test.
 
 .. list-table::
    :header-rows: 1
@@ -21,7 +22,7 @@ except F5, which needs two funnels and is a system test.
      - serious
      - A record counts as taken when it is granted. Skid contents stay where
        they are and are written after the next START, marked old.
-     - ``top_review_f1``
+     - ``top_review_f1``, proof ``path:prove``
    * - F2
      - The capture trigger's record waited for its round-robin turn behind a
        queued TRIGGER record, so with ``POST_COUNT`` 0 it could land after
@@ -29,7 +30,7 @@ except F5, which needs two funnels and is a system test.
      - serious
      - The capture record has its own register and is written ahead of
        every requester.
-     - ``top_review_f2``
+     - ``top_review_f2``, proof ``buf:post``
    * - F3
      - The record of an event after the stop was written before START of the
        next capture.
@@ -43,13 +44,13 @@ except F5, which needs two funnels and is a system test.
      - serious
      - Two entries are kept free until the capture record is granted, and
        one after it.
-     - ``top_review_f4``
+     - ``top_review_f4``, proof ``buf:full``
    * - F5
      - Two funnels connected in a loop passed a trigger round forever.
      - serious
      - Cascades form a tree, and events from ``halt_i`` never raise
        ``trig_o``.
-     - ``sys_tree_f5``
+     - ``sys_tree_f5``, proofs ``cti:prove`` and ``cti_top:prove``
    * - F6
      - After ARM the read pointer still pointed into the previous capture.
      - minor
