@@ -57,15 +57,15 @@ reach: smtbmc yices
 # waits for a write, a grant at the edge after a free, a read of written data
 # in circular mode and a grant in hold mode at the edge after the buffer was
 # full.
-write: read_slang -DFORMAL -DFV_WRITE -DFV_ENTRIES=1024 -Irtl --top fv_buf --blackboxed-module fakeram7_2048x39 rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/macros/fakeram7_2048x39.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
-free: read_slang -DFORMAL -DFV_FREE -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
-post: read_slang -DFORMAL -DFV_POST -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
-free_wide: read_slang -DFORMAL -DFV_FREE -DFV_ENTRIES=32 -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
-full: read_slang -DFORMAL -DFV_FULL -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
-full_wide: read_slang -DFORMAL -DFV_FULL -DFV_ENTRIES=32 -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
-post_full: read_slang -DFORMAL -DFV_POST -DFV_SHORT_POST -DFV_ENTRIES=1024 -Irtl --top fv_buf --blackboxed-module fakeram7_2048x39 rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/macros/fakeram7_2048x39.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
-data: read_slang -DFORMAL -DFV_DATA -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
-reach: read_slang -DFORMAL -DFV_REACH -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_buf.sv
+write: read_slang -DFORMAL -DFV_WRITE -DFV_ENTRIES=1024 -Irtl --top fv_buf --blackboxed-module fakeram7_2048x39 rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/macros/fakeram7_2048x39.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_buf.sv
+free: read_slang -DFORMAL -DFV_FREE -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_buf.sv
+post: read_slang -DFORMAL -DFV_POST -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_buf.sv
+free_wide: read_slang -DFORMAL -DFV_FREE -DFV_ENTRIES=32 -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_buf.sv
+full: read_slang -DFORMAL -DFV_FULL -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_buf.sv
+full_wide: read_slang -DFORMAL -DFV_FULL -DFV_ENTRIES=32 -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_buf.sv
+post_full: read_slang -DFORMAL -DFV_POST -DFV_SHORT_POST -DFV_ENTRIES=1024 -Irtl --top fv_buf --blackboxed-module fakeram7_2048x39 rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/macros/fakeram7_2048x39.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_buf.sv
+data: read_slang -DFORMAL -DFV_DATA -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_buf.sv
+reach: read_slang -DFORMAL -DFV_REACH -Irtl --top fv_buf rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_buf.sv
 # read_slang keeps the anyseq attribute but drives the wire with x, so the
 # free record data are given a driver of their own here.
 setundef -anyseq a:anyseq %ci1
@@ -82,4 +82,5 @@ rtl/macros/fakeram7_2048x39.sv ../../../rtl/macros/fakeram7_2048x39.sv
 rtl/funnel/gz_funnel_arb.sv ../../../rtl/funnel/gz_funnel_arb.sv
 rtl/funnel/gz_funnel_cap.sv ../../../rtl/funnel/gz_funnel_cap.sv
 rtl/funnel/gz_funnel_buf.sv ../../../rtl/funnel/gz_funnel_buf.sv
+dv/funnel/formal/fv_models.sv fv_models.sv
 dv/funnel/formal/fv_buf.sv fv_buf.sv

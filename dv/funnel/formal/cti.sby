@@ -22,7 +22,7 @@ reach: smtbmc yices
 # occupancy, marked place and capture record helpers the proof is
 # unbounded. Ten steps also let the base case carry a marked record to the
 # queue head. Bitwuzla closes it several times faster than Yices.
-read_slang -DFORMAL -Irtl --top fv_cti rtl/funnel/gz_funnel_pkg.sv rtl/funnel/gz_funnel_trq.sv rtl/funnel/gz_funnel_cti.sv dv/funnel/formal/fv_cti.sv
+read_slang -DFORMAL -Irtl --top fv_cti rtl/funnel/gz_funnel_pkg.sv rtl/funnel/gz_funnel_trq.sv rtl/funnel/gz_funnel_cti.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_cti.sv
 prep -top fv_cti
 
 [files]
@@ -30,4 +30,5 @@ rtl/gz_assert.svh ../../../rtl/gz_assert.svh
 rtl/funnel/gz_funnel_pkg.sv ../../../rtl/funnel/gz_funnel_pkg.sv
 rtl/funnel/gz_funnel_trq.sv ../../../rtl/funnel/gz_funnel_trq.sv
 rtl/funnel/gz_funnel_cti.sv ../../../rtl/funnel/gz_funnel_cti.sv
+dv/funnel/formal/fv_models.sv fv_models.sv
 dv/funnel/formal/fv_cti.sv fv_cti.sv

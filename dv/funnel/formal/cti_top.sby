@@ -18,7 +18,7 @@ smtbmc yices
 # all within 16 steps of reset.
 # The trigger ports do not depend on the trace buffer's contents, so its
 # RAM macros are black boxes with free read data.
-read_slang -DFORMAL -Irtl --top fv_cti_top --blackboxed-module fakeram7_2048x39 rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/common/gz_rst_sync.sv rtl/macros/fakeram7_2048x39.sv rtl/funnel/gz_funnel_in.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_trq.sv rtl/funnel/gz_funnel_cti.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv rtl/funnel/gz_funnel_regs.sv rtl/funnel/gz_funnel.sv dv/funnel/formal/fv_cti_top.sv
+read_slang -DFORMAL -Irtl --top fv_cti_top --blackboxed-module fakeram7_2048x39 rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/common/gz_rst_sync.sv rtl/macros/fakeram7_2048x39.sv rtl/funnel/gz_funnel_in.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_trq.sv rtl/funnel/gz_funnel_cti.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv rtl/funnel/gz_funnel_regs.sv rtl/funnel/gz_funnel.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_cti_top.sv
 cutpoint -blackbox
 # k-induction over twenty steps. Induction alone needs about eight (the
 # four edges of the matrix and an APB write), with the shadow and applied
@@ -41,4 +41,5 @@ rtl/funnel/gz_funnel_cap.sv ../../../rtl/funnel/gz_funnel_cap.sv
 rtl/funnel/gz_funnel_buf.sv ../../../rtl/funnel/gz_funnel_buf.sv
 rtl/funnel/gz_funnel_regs.sv ../../../rtl/funnel/gz_funnel_regs.sv
 rtl/funnel/gz_funnel.sv ../../../rtl/funnel/gz_funnel.sv
+dv/funnel/formal/fv_models.sv fv_models.sv
 dv/funnel/formal/fv_cti_top.sv fv_cti_top.sv

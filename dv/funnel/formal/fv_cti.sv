@@ -62,28 +62,24 @@ module fv_cti
   logic [EventCountW-1:0] lost;
 
   // ENVIRONMENT
-  // In strict mode the monitors and the parent keep their side of the
-  // four-phase handshakes; otherwise the pins are free at every edge.
-  logic              strict_q;
-  logic [Inputs-1:0] mon_trig_q;
-  logic              trig_ack_q;
+  logic strict;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      strict_q   <= free_i[63];
-      mon_trig_q <= '0;
-      trig_ack_q <= 1'b0;
-    end else begin
-      for (int n = 0; n < Inputs; n++) begin
-        mon_trig_q[n] <= mon_trig_q[n] ? !(mon_trig_ack[n] && free_i[3+n])
-                                       : !mon_trig_ack[n] && free_i[n];
-      end
-      trig_ack_q <= trig_ack_q ? !(!trig && free_i[7]) : trig && free_i[7];
-    end
-  end
+  fv_handshake #(
+      .Inputs(Inputs)
+  ) u_handshake (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .strict_i      (free_i[63]),
+      .raise_i       (free_i[Inputs-1:0]),
+      .drop_i        (free_i[3+:Inputs]),
+      .ack_i         (free_i[7]),
+      .mon_trig_ack_i(mon_trig_ack),
+      .trig_i        (trig),
+      .strict_o      (strict),
+      .mon_trig_o    (mon_trig),
+      .trig_ack_o    (trig_ack)
+  );
 
-  assign mon_trig   = strict_q ? mon_trig_q : free_i[Inputs-1:0];
-  assign trig_ack   = strict_q ? trig_ack_q : free_i[7];
   assign halt       = free_i[6];
   assign pulse      = free_i[8];
   assign pulse_chan = pulse ? free_i[12:9] : '0;
@@ -482,17 +478,10 @@ module fv_cti
 
   // PROOF FORM
 `ifdef FORMAL
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
-  end
+  fv_start u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   always_comb begin
     if (!rst_ni) begin
@@ -519,7 +508,7 @@ module fv_cti
       r_partial_loss : cover (capturing && lost_add != '0 && queued != '0);
       r_mark_behind_capture : cover (picked && capture_exp && pick_rank != '0);
       r_mark_at_head : cover (mark_popped);
-      r_strict_ack_fall : cover (strict_q && mon_seen_q[0] && !mon_trig[0]);
+      r_strict_ack_fall : cover (strict && mon_seen_q[0] && !mon_trig[0]);
     end
   end
 `endif
@@ -556,6 +545,6 @@ module fv_cti
   `GZ_COVER(c_partial_loss, capturing && lost_add != '0 && queued != '0)
   `GZ_COVER(c_mark_behind_capture, picked && capture_exp && pick_rank != '0)
   `GZ_COVER(c_mark_at_head, mark_popped)
-  `GZ_COVER(c_strict_handshake, strict_q && $fell(mon_trig_ack[0]))
+  `GZ_COVER(c_strict_handshake, strict && $fell(mon_trig_ack[0]))
 
 endmodule

@@ -65,26 +65,22 @@ module fv_cti_top
   assign in_reset = !alive_q[1];
 
   // ENVIRONMENT
-  logic              strict_q;
-  logic [Inputs-1:0] mon_trig_q;
-  logic              trig_ack_q;
+  fv_handshake #(
+      .Inputs(Inputs)
+  ) u_handshake (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .strict_i      (free_i[63]),
+      .raise_i       (free_i[Inputs-1:0]),
+      .drop_i        (free_i[2+:Inputs]),
+      .ack_i         (free_i[5]),
+      .mon_trig_ack_i(mon_trig_ack),
+      .trig_i        (trig),
+      .strict_o      (),
+      .mon_trig_o    (mon_trig),
+      .trig_ack_o    (trig_ack)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      strict_q   <= free_i[63];
-      mon_trig_q <= '0;
-      trig_ack_q <= 1'b0;
-    end else begin
-      for (int n = 0; n < Inputs; n++) begin
-        mon_trig_q[n] <= mon_trig_q[n] ? !(mon_trig_ack[n] && free_i[2+n])
-                                       : !mon_trig_ack[n] && free_i[n];
-      end
-      trig_ack_q <= trig_ack_q ? !(!trig && free_i[5]) : trig && free_i[5];
-    end
-  end
-
-  assign mon_trig  = strict_q ? mon_trig_q : free_i[Inputs-1:0];
-  assign trig_ack  = strict_q ? trig_ack_q : free_i[5];
   assign halt      = free_i[4];
   assign src_valid = free_i[7:6];
   assign src_data  = '0;
@@ -361,17 +357,10 @@ module fv_cti_top
 
   // PROOF FORM
 `ifdef FORMAL
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
-  end
+  fv_start u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   always_comb begin
     if (!rst_ni) begin

@@ -239,69 +239,68 @@ module fv_path
     end
   end
 
-  // RECORDS IN FLIGHT
-  // Taken and not yet written, per input, counted at the ports only.
-  logic [Inputs-1:0]            push;
-  logic [Inputs-1:0]            write;
-  logic [Inputs-1:0][HeldW-1:0] held_q;
-
-  assign push = src_valid & src_ready;
-
-  for (genvar n = 0; n < Inputs; n++) begin : g_held
-    assign write[n] = wr_valid && wr_entry.tag.kind == KindMonitor && wr_entry.tag.src == InputW'(n);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        held_q[n] <= '0;
-      end else begin
-        held_q[n] <= held_q[n] + HeldW'(push[n]) - HeldW'(write[n]);
-      end
-    end
-  end
-
   // TRACKED RECORD
-  // Picked at its take; ahead_q counts the records of its input taken before
-  // it and not yet written, so the write that finds ahead_q at zero is its own.
-  logic                  pick;
-  logic [           1:0] pick_in;
-  logic                  start;
-  logic                  track_q;
-  logic [           1:0] track_in_q;
-  logic [     HeldW-1:0] ahead_q;
-  logic [      RecW-1:0] track_data_q;
-  logic                  track_old_q;
-  logic                  track_write;
-  logic                  track_last;
-  entry_t                track_expect;
+  // Picked at its take and followed to its entry.
+  logic [Inputs-1:0]            write;
+  logic [Inputs-1:0][HeldW-1:0] held;
+  logic                         pick;
+  logic [           1:0]        pick_in;
+  logic                         start;
+  logic                         track;
+  logic                         track_old;
+  logic                         track_last;
+  logic [Inputs-1:0]            head_valid;
+  logic [Inputs-1:0]            tail_valid;
+  logic [Inputs-1:0]            head_old;
+  logic [Inputs-1:0]            tail_old;
+  logic [Inputs-1:0][RecW-1:0]  head_data;
+  logic [Inputs-1:0][RecW-1:0]  tail_data;
 
-  assign pick        = free_i[24];
-  assign pick_in     = free_i[36:35];
-  assign start       = !track_q && pick && pick_in < 2'(Inputs) && push[pick_in];
-  assign track_write = track_q && write[track_in_q];
-  assign track_last  = track_write && ahead_q == '0;
+  assign pick    = free_i[24];
+  assign pick_in = free_i[36:35];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      track_q     <= 1'b0;
-      track_in_q  <= '0;
-      ahead_q     <= '0;
-      track_old_q <= 1'b0;
-    end else if (start) begin
-      track_q     <= 1'b1;
-      track_in_q  <= pick_in;
-      ahead_q     <= held_q[pick_in] - HeldW'(write[pick_in]);
-      track_old_q <= 1'b0;
-    end else if (track_q) begin
-      if (track_last) begin
-        track_q <= 1'b0;
-      end else if (track_write) begin
-        ahead_q <= ahead_q - 1'b1;
-      end
-      if (arm) begin
-        track_old_q <= 1'b1;
-      end
-    end
+  for (genvar n = 0; n < Inputs; n++) begin : g_skid
+    assign head_valid[n] = u_in.g_skid[n].head_valid_q;
+    assign tail_valid[n] = u_in.g_skid[n].tail_valid_q;
+    assign head_old[n]   = u_in.g_skid[n].head_old_q;
+    assign tail_old[n]   = u_in.g_skid[n].tail_old_q;
+    assign head_data[n]  = u_in.g_skid[n].head_q;
+    assign tail_data[n]  = u_in.g_skid[n].tail_q;
   end
+
+  fv_track_pkg::track_props_t props;
+  fv_track_pkg::track_inv_t   inv;
+
+  fv_track #(
+      .Inputs(Inputs),
+      .HeldW (HeldW)
+  ) u_track (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .arm_i       (arm),
+      .src_valid_i (src_valid),
+      .src_ready_i (src_ready),
+      .src_data_i  (src_data),
+      .in_req_i    (in_req),
+      .wr_valid_i  (wr_valid),
+      .wr_entry_i  (wr_entry),
+      .pick_i      (pick),
+      .pick_in_i   (pick_in),
+      .head_valid_i(head_valid),
+      .tail_valid_i(tail_valid),
+      .head_old_i  (head_old),
+      .tail_old_i  (tail_old),
+      .head_data_i (head_data),
+      .tail_data_i (tail_data),
+      .write_o     (write),
+      .held_o      (held),
+      .start_o     (start),
+      .track_o     (track),
+      .track_old_o (track_old),
+      .track_last_o(track_last),
+      .props_o     (props),
+      .inv_o       (inv)
+  );
 
   // Held back by a full buffer in FIFO mode at some cycle since its take.
   logic track_closed_q;
@@ -311,24 +310,11 @@ module fv_path
       track_closed_q <= 1'b0;
     end else if (start) begin
       track_closed_q <= 1'b0;
-    end else if (track_q && capturing && !open) begin
+    end else if (track && capturing && !open) begin
       track_closed_q <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      track_data_q <= src_data[pick_in];
-    end
-  end
-
-  always_comb begin
-    track_expect          = '0;
-    track_expect.tag.kind = KindMonitor;
-    track_expect.tag.old  = track_old_q;
-    track_expect.tag.src  = InputW'(track_in_q);
-    track_expect.rec      = track_data_q;
-  end
 
   // STORED RECORD
   // The tracked record's entry after its write, until that index is written
@@ -357,96 +343,24 @@ module fv_path
 
   // PROPERTIES
   // Loss, duplication and reorder each put another record at the tracked
-  // record's place, and a second write of one record breaks write_held.
-  typedef struct packed {
-    logic one_grant;
-    logic write_held;
-    logic req_held;
-    logic held_max;
-    logic track_ahead;
-    logic track_index;
-    logic track_entry;
-  } props_t;
-
-  props_t            props;
+  // record's place, and a second write of one record breaks write_held. The
+  // write pointer is the write order.
   logic [Inputs+3:0] grants;
+  logic              one_grant;
+  logic              track_index;
+  logic              order;
 
-  assign grants = {in_grant, queue_pop, start_grant, cap_grant, stop_grant};
-
-  always_comb begin
-    props.one_grant  = (grants & (grants - 1'b1)) == '0;
-    props.write_held = 1'b1;
-    props.req_held   = 1'b1;
-    props.held_max   = 1'b1;
-    for (int n = 0; n < Inputs; n++) begin
-      props.write_held &= !write[n] || held_q[n] != '0;
-      props.req_held &= in_req[n] == (held_q[n] != HeldW'(write[n]));
-      props.held_max &= held_q[n] <= HeldW'(3);
-    end
-    props.track_ahead = !track_q || ahead_q < held_q[track_in_q];
-    props.track_index = !track_last || wr_addr == index_q;
-    props.track_entry = !track_last || wr_entry == track_expect;
-  end
-
-  // INVARIANTS
-  // The skid buffers hold what the counts say, the tracked record sits at its
-  // place in its input's order, and the write pointer is the write order.
-  logic [Inputs-1:0]           head_valid;
-  logic [Inputs-1:0]           tail_valid;
-  logic [Inputs-1:0]           head_old;
-  logic [Inputs-1:0]           tail_old;
-  logic [Inputs-1:0][RecW-1:0] head_data;
-  logic [Inputs-1:0][RecW-1:0] tail_data;
-
-  for (genvar n = 0; n < Inputs; n++) begin : g_skid
-    assign head_valid[n] = u_in.g_skid[n].head_valid_q;
-    assign tail_valid[n] = u_in.g_skid[n].tail_valid_q;
-    assign head_old[n]   = u_in.g_skid[n].head_old_q;
-    assign tail_old[n]   = u_in.g_skid[n].tail_old_q;
-    assign head_data[n]  = u_in.g_skid[n].head_q;
-    assign tail_data[n]  = u_in.g_skid[n].tail_q;
-  end
-
-  typedef struct packed {
-    logic held;
-    logic track_in;
-    logic track_head;
-    logic track_tail;
-    logic order;
-  } inv_t;
-
-  inv_t             inv;
-  logic [HeldW-1:0] slot;  // the tracked record's place behind the write register
-
-  assign slot = ahead_q - HeldW'(write[track_in_q]);
-
-  always_comb begin
-    inv.held = 1'b1;
-    for (int n = 0; n < Inputs; n++) begin
-      inv.held &= held_q[n] == HeldW'(head_valid[n]) + HeldW'(tail_valid[n]) + HeldW'(write[n]);
-      inv.held &= !tail_valid[n] || head_valid[n];
-    end
-    inv.track_in   = !track_q || track_in_q < 2'(Inputs);
-    inv.track_head = !track_q || track_write && ahead_q == '0 || slot != '0
-                     || head_data[track_in_q] == track_data_q && head_old[track_in_q] == track_old_q;
-    inv.track_tail = !track_q || track_write && ahead_q == '0 || slot != HeldW'(1)
-                     || tail_data[track_in_q] == track_data_q && tail_old[track_in_q] == track_old_q;
-    inv.order      = index_q == u_cap.wrptr_q && wr_valid == u_cap.wr_pend_q;
-  end
+  assign grants      = {in_grant, queue_pop, start_grant, cap_grant, stop_grant};
+  assign one_grant   = (grants & (grants - 1'b1)) == '0;
+  assign track_index = !track_last || wr_addr == index_q;
+  assign order       = index_q == u_cap.wrptr_q && wr_valid == u_cap.wr_pend_q;
 
   // PROOF FORM
 `ifdef FORMAL
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
-  end
+  fv_start u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // The stored entry is in its RAM word, read from the flop form's array.
   entry_t ram_word[Entries];
@@ -465,28 +379,28 @@ module fv_path
     if (rst_ni) begin
 `ifdef FV_REACH
       r_track_stored : cover (stored_q && track_last && cfg_q.fifo);
-      r_track_old : cover (track_last && track_old_q);
-      r_track_behind_two : cover (start && held_q[pick_in] == HeldW'(2) && write[pick_in]);
+      r_track_old : cover (track_last && track_old);
+      r_track_behind_two : cover (start && held[pick_in] == HeldW'(2) && write[pick_in]);
       r_track_wrapped : cover (track_last && status.wrapped);
       r_track_after_full : cover (track_last && track_closed_q);
 `else
-      p_path : assert (&props && &inv && stored_ok);
+      p_path : assert (one_grant && &props && track_index && &inv && order && stored_ok);
 `endif
     end
   end
 `endif
 
   // SIMULATION FORM
-  `GZ_ASSERT(a_one_grant, props.one_grant)
+  `GZ_ASSERT(a_one_grant, one_grant)
   `GZ_ASSERT(a_write_held, props.write_held)
   `GZ_ASSERT(a_req_held, props.req_held)
   `GZ_ASSERT(a_held_max, props.held_max)
   `GZ_ASSERT(a_track_ahead, props.track_ahead)
-  `GZ_ASSERT(a_track_index, props.track_index)
+  `GZ_ASSERT(a_track_index, track_index)
   `GZ_ASSERT(a_track_entry, props.track_entry)
-  `GZ_ASSERT(a_invariants, &inv)
+  `GZ_ASSERT(a_invariants, &inv && order)
   `GZ_COVER(c_track_written, track_last)
-  `GZ_COVER(c_track_old, track_last && track_old_q)
+  `GZ_COVER(c_track_old, track_last && track_old)
   `GZ_COVER(c_track_after_full, track_last && track_closed_q)
 
 endmodule

@@ -20,8 +20,8 @@ smtbmc yices
 # old record written, a record taken behind one held and one being written, a
 # record written after the buffer wrapped and one written after a full buffer
 # in FIFO mode held it back.
-prove: read_slang -DFORMAL -Irtl --top fv_path rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_in.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_path.sv
-reach: read_slang -DFORMAL -DFV_REACH -Irtl --top fv_path rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_in.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_path.sv
+prove: read_slang -DFORMAL -Irtl --top fv_path rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_in.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_path.sv
+reach: read_slang -DFORMAL -DFV_REACH -Irtl --top fv_path rtl/funnel/gz_funnel_pkg.sv rtl/common/gz_ram_1p.sv rtl/funnel/gz_funnel_in.sv rtl/funnel/gz_funnel_arb.sv rtl/funnel/gz_funnel_cap.sv rtl/funnel/gz_funnel_buf.sv dv/funnel/formal/fv_models.sv dv/funnel/formal/fv_path.sv
 # read_slang keeps the anyseq attribute but drives the wire with x, so the
 # free record data are given a driver of their own here.
 setundef -anyseq a:anyseq %ci1
@@ -37,4 +37,5 @@ rtl/funnel/gz_funnel_in.sv ../../../rtl/funnel/gz_funnel_in.sv
 rtl/funnel/gz_funnel_arb.sv ../../../rtl/funnel/gz_funnel_arb.sv
 rtl/funnel/gz_funnel_cap.sv ../../../rtl/funnel/gz_funnel_cap.sv
 rtl/funnel/gz_funnel_buf.sv ../../../rtl/funnel/gz_funnel_buf.sv
+dv/funnel/formal/fv_models.sv fv_models.sv
 dv/funnel/formal/fv_path.sv fv_path.sv
