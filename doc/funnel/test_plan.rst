@@ -501,6 +501,11 @@ What the proofs leave open:
   that the capture control accepts in simulation. The free proof did not
   close on 1,024 entries in 10 minutes, nor the full ``POST_COUNT`` range
   in 14.
+- The PDR proofs ``buf:post`` and ``buf:post_full`` depend on the order of
+  the harness's netlist. Moving the harness's register-file model into a
+  module of its own, with the same logic, took ``buf:post`` from about 4 s
+  to over 10 minutes, so that model stays written out in ``fv_buf.sv`` and
+  ``fv_path.sv``.
 - STOP's entry count is compared on its low 4 bits. No proof states the
   macro tiling, the data of TRIGGER records after the queue head, or a
   cascade of funnels.
