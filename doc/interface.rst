@@ -179,8 +179,9 @@ once.
    * - CLEAR
      - DISARMED, HALTED, no table request busy, no sweep busy
      - empties every table and the learned idle table, zeroes the counters at
-       0x100 to 0x16C except the timestamp, empties the event FIFO and clears
-       ``STATUS`` full bits and ``STATUS.txn_sat``
+       0x100 to 0x168 except the timestamp, returns ``POOL_FREE`` to 2048,
+       empties the event FIFO and clears the ``STATUS`` full bits and
+       ``STATUS.txn_sat``
    * - PRELOAD
      - DISARMED, HALTED, no table request busy, no sweep busy
      - preloads one transition, see Table access
@@ -906,11 +907,11 @@ not depend on it.
    * - 104:94
      - to ID: the sample's ID
    * - 93:82
-     - directory index for sources 5 to 7, else zero
+     - directory index when the record carries source 5, 6 or 7, else zero
    * - 81
      - first sample after ARM
    * - 80
-     - runaway flag for sources 5 to 7
+     - runaway flag when the record carries source 5, 6 or 7, else zero
    * - 79:64
      - zero
    * - 63:0
@@ -962,15 +963,16 @@ table sets ``TBL_STATUS.error`` with code 1 and reads nothing.
    * - 3 chunk
      - 0 to 2047
      - DATA0, DATA1 tokens 0 to 3 (token 0 in DATA0 bits 15:0); DATA2 bits
-       10:0 next chunk
+       10:0 next chunk. Chunks from 2048 - ``POOL_FREE`` up are free and
+       read undefined words
 
-A read of an invalid entry returns zero in every data word. A read taken
-while ARMED is a snapshot that may be one sample old. Read
-ports of their own serve reads and sweeps (a second copy of the
-per-sample key and count memories, written together with the first), and
+A read of an invalid state, transition or directory entry returns zero in
+every data word. A read taken while ARMED is a snapshot that may be one
+sample old. Read ports of their own serve reads and sweeps (a second copy of
+the per-sample key and count memories, written together with the first), and
 live counts are forwarded from the run registers, merge buffers and
-write-back registers, so a read always completes within 8 cycles in any
-state and traffic, and a read after DISARMED is exact.
+write-back registers, so a read always completes within 8 cycles in any state
+and traffic, and a read after DISARMED is exact.
 
 Preload
 ~~~~~~~
@@ -1034,7 +1036,10 @@ is full when the write pointer is 16 bytes behind the read pointer.
 
 A record is stored little-endian: record bit 0 is bit 0 of the byte at the
 lowest address. ``TRACE_WRPTR`` advances only across bursts whose responses,
-and the responses of every earlier burst, came back OKAY.
+and the responses of every earlier burst, came back OKAY. It crosses one
+burst per edge in issue order, each at the edge after the later of two edges:
+the edge that takes that burst's response and the edge at which it crossed
+the burst issued before.
 
 An error response (SLVERR or DECERR) sets ``TRACE_STATUS.error`` and
 ``IRQ_STATUS.trace_err`` and stops new bursts at the edge at which it is
@@ -1416,7 +1421,7 @@ cycle before the access phase. The APB completer has no wait states:
      - TRACE_BASE_LO, _HI
      - RW
      - 0
-     - HI bits 15:0, bits 3:0 of LO read as zero
+     - HI bits 15:0, bits 3:0 of LO read as zero and ignore writes
    * - 0x1CC
      - TRACE_SIZE
      - RW
@@ -1462,8 +1467,70 @@ Interrupt
 ---------
 
 ``irq_o`` is high in every cycle in which some bit is set in both
-``IRQ_STATUS`` and ``IRQ_ENABLE``. A status bit is set by its event and
-cleared by writing one to it; an event in the same cycle as the clear wins.
+``IRQ_STATUS`` and ``IRQ_ENABLE``. A status bit is set by its event at the
+edge given below and cleared by writing one to it. A bit set at an edge
+reads as set in every access phase after that edge until it is cleared, and
+``irq_o`` is high from that edge when the bit is enabled. An event that sets
+a bit at the edge that completes a write clearing it wins, so the bit stays
+set.
+
+In the table, S is the sampling edge of the sample that raises the event,
+and for a transaction that of its closing or cut sample. A counter named in
+the table is taken to step even when it is saturated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Set at
+   * - 0 to 5, sources
+     - S + 17, the edge after the one at which the sample fires or would
+       fire ``trig_o``
+   * - 6 and 7, sources
+     - one edge after the event unit takes the record from the matcher. The
+       take ends the cycle whose timestamp the record carries (or would
+       carry, when ``EVT_ENABLE`` leaves the record out)
+   * - 8, dict_full
+     - S + 5 for the first sample whose vector cannot be inserted, one edge
+       after ``STATUS.dict_full`` is set
+   * - 9, trans_full
+     - S + 10 for the first change or run-start sample whose key cannot be
+       inserted, one edge after ``STATUS.trans_full`` is set
+   * - 10, dir_full
+     - the edge at which ``DROP_DIR`` counts the first directory failure, one
+       edge after ``STATUS.dir_full`` is set (S + 12 for a failure at a
+       close)
+   * - 11, cmd_err
+     - the edge that completes the refused ``CMD`` write
+   * - 12, tbl_done
+     - the edge at which ``TBL_STATUS.done`` is set
+   * - 13, halted, and 14, disarmed
+     - the edge at which ``STATUS.state`` leaves DRAINING
+   * - 15, evt_drop
+     - one edge after ``EVT_DROPS`` counts a record that found the event FIFO
+       full (S + 17 for a sample record)
+   * - 16, trig_merged
+     - S + 17, one edge after ``TRIG_MERGED`` counts the merged fire
+   * - 17, txn_drop
+     - the edge at which the drop counter of its reason counts the drop
+       (S + 12 for a drop at a close)
+   * - 18, trace_err
+     - the edge at which an error response is taken while
+       ``TRACE_STATUS.error`` is clear
+   * - 19, trace_wmark
+     - the edge that ends the first cycle in which the unread bytes are at
+       or above the mark by the rules of Memory, so one edge after the edge
+       that moves ``TRACE_WRPTR``, or completes the ``TRACE_RDPTR`` or
+       ``TRACE_WMARK`` write, that brings them there
+   * - 20, sweep_done
+     - the edge at which ``SWEEP_STATUS.done`` is set and
+       ``SWEEP_STATUS.busy`` clears
+
+A PRELOAD sets dict_full and trans_full as a sample would, with S the first
+edge after the edge that completes its ``CMD`` write for ``PRE_FROM`` and the
+second for ``PRE_TO`` and the transition. An error response taken at the edge
+at which TRACE_ERR_CLR takes effect leaves ``TRACE_STATUS.error`` set, as in
+Memory, and does not set trace_err.
 
 Where requests meet
 -------------------
