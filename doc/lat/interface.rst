@@ -353,7 +353,8 @@ with the active ``BIN_CFG`` and ``BIN_BASE`` of the class is:
 A read of ``HIST`` word ``32c + b`` returns the sum of both channels' bins,
 saturated to 2^32-1. It includes every completion whose handshake edge is at
 least 16 cycles before the read's setup phase, and may include later ones.
-A bin read has one wait state.
+A bin read has one wait state, or two after the end of reset when its setup
+phase falls in reset.
 
 Sources and trigger
 -------------------
