@@ -385,7 +385,7 @@ module gz_regs
   assign rd_word = cfg_word | stat_word;
   assign wr_err = !mapped || !writable || illegal;
   assign wr_ok = wr_access && !wr_err;
-  assign pslverr_o = access && (pwrite_i ? wr_err : !mapped);
+  assign pslverr_o = pready_o && access && (pwrite_i ? wr_err : !mapped);
   assign prdata_o = rd_access ? rd_word : '0;
   assign irq_status_write = wr_ok && addr == RegIrqStatus;
   assign error_write = wr_ok && addr == RegError;

@@ -385,6 +385,31 @@ module tb_regs;
     check($sformatf("read %03h", addr), data, expected);
   endtask
 
+  // A transfer in reset: the access phase is held for three cycles, in each of
+  // which pready and pslverr must be low, and then abandoned.
+  task automatic apb_in_reset(input bit write, input logic [11:0] addr, input logic [31:0] data);
+    string what;
+    if (write) what = $sformatf("write %03h", addr);
+    else what = $sformatf("read %03h", addr);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : 32'h0;
+    pstrb = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (3) begin
+      #1;
+      check({"pready in reset, ", what}, 32'(pready), 32'h0);
+      check({"pslverr in reset, ", what}, 32'(pslverr), 32'h0);
+      @(negedge clk);
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
   endtask
@@ -803,6 +828,38 @@ module tb_regs;
     #1;
     psel = 1'b0;
     penable = 1'b0;
+
+    // the same for an unmapped read, which still ends in an error after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 12'hFFC;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check("pslverr of an unmapped read in reset", 32'(pslverr), 32'h0);
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check("pslverr of an unmapped read started in reset", 32'(pslverr), 32'h1);
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // no error response while in reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    apb_in_reset(1'b0, 12'hFFC, 32'h0);
+    apb_in_reset(1'b1, 12'hFFC, 32'h0);
+    apb_in_reset(1'b1, 12'h000, 32'h5);
+    apb_in_reset(1'b1, 12'h044, 32'h0);
+    @(negedge clk);
+    rst_n = 1'b1;
+    rd_check(12'h000, 32'h475A_4C41);
+    rd_check(12'h044, 32'h8);
 
     wait_cycles(2);
     if (errors == 0) begin
