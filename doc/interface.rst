@@ -189,8 +189,9 @@ once.
      - reads one table entry by index, see Table access
    * - EVT_POP
      - any state, trace writer disabled, event FIFO not empty
-     - moves the oldest event record to ``EVT_DATA0`` to ``EVT_DATA3``; on an
-       empty FIFO it is refused and also sets ``ERROR.pop_empty``
+     - moves the oldest event record to ``EVT_DATA0`` to ``EVT_DATA3``, with
+       the timing of Event records; on an empty FIFO it is refused and also
+       sets ``ERROR.pop_empty``
    * - SWEEP_START
      - any state but DRAINING, no sweep busy, trace writer enabled
      - dumps the table in ``SWEEP_CTRL.table`` through the trace writer
@@ -886,11 +887,9 @@ Event records
 
 Every taken sample that raises at least one event-enabled source writes one
 128-bit record into the 64-entry event FIFO, in sample order, at the same
-edge that would raise ``trig_o`` (the 16th after its sampling edge). A pop
-taken at the edge where the FIFO is full does not make room for a record
-written at that edge. A record that
-finds the FIFO full is dropped and counted in ``EVT_DROPS``; the trigger does
-not depend on it.
+edge that would raise ``trig_o`` (the 16th after its sampling edge). A record
+that finds the FIFO full is dropped and counted in ``EVT_DROPS``. The trigger
+does not depend on it.
 
 .. list-table::
    :header-rows: 1
@@ -924,11 +923,22 @@ then written (or dropped if the FIFO is full). Its from and to
 IDs are zero. While the holding register is full the matcher waits.
 
 Records leave the FIFO either by EVT_POP over APB, while the trace writer is
-disabled, or through the trace writer. An accepted EVT_POP clears
-``EVT_STATUS.valid``; the record reaches ``EVT_DATA0`` to ``EVT_DATA3`` one
-cycle later and sets it again, so it is always valid at the next APB access.
-A refused EVT_POP on an empty FIFO clears ``EVT_STATUS.valid`` and sets
-``ERROR.pop_empty``.
+disabled, or through the trace writer. An accepted EVT_POP frees its FIFO
+entry at the edge that completes the CMD write, and ``EVT_STATUS.level``
+counts it out from that edge. ``EVT_STATUS.valid`` is cleared at the same
+edge. At the next edge the record reaches ``EVT_DATA0`` to ``EVT_DATA3`` and
+sets ``EVT_STATUS.valid`` again, so the record is valid in the next APB
+transfer, also one whose setup phase directly follows the write.
+
+The entry freed by a pop can take a record only from the next edge on. A
+record that arrives at the edge of the pop while the FIFO is full is
+therefore dropped and counted in ``EVT_DROPS``, and the level after that edge
+is 63.
+
+An EVT_POP on an empty FIFO is refused, with the trace writer enabled or not.
+It sets ``ERROR.pop_empty`` and clears ``EVT_STATUS.valid`` at the edge that
+completes the write, so the next access reads valid 0. ``EVT_DATA0`` to
+``EVT_DATA3`` keep the record popped before.
 
 Table access
 ------------

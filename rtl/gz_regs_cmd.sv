@@ -28,8 +28,10 @@ module gz_regs_cmd
     output logic refused_o,
     output logic pop_empty_o,    // EVT_POP with the FIFO empty
 
-    // event FIFO and trace writer, one cycle after the access
-    output logic     evt_pop_o,
+    // event FIFO, in the access cycle
+    output logic evt_pop_o,
+
+    // trace writer, one cycle after the access
     output logic     sweep_start_o,
     output tbl_sel_e sweep_sel_o,
     output logic     sweep_cancel_o,
@@ -49,12 +51,23 @@ module gz_regs_cmd
   localparam int unsigned NumCmd = CmdTraceErrClr + 1;
 
   // DECODE
-  // The word must hold exactly one command bit and nothing above them.
-  logic              single;
+  // The word must hold exactly one command bit and nothing above them. APB
+  // holds the write data from the setup phase on, so the word is checked there
+  // and the access cycle adds only the select terms in front of the event FIFO
+  // read. The flops have no reset because a write whose setup phase fell in
+  // reset must still complete with its own data.
+  logic              single_q;
+  logic              nonzero_q;
+  logic [NumCmd-1:0] word_q;
   logic [NumCmd-1:0] cmd;
 
-  assign single = $onehot(cmd_data_i) && cmd_data_i[31:NumCmd] == '0;
-  assign cmd = (cmd_write_i && single) ? cmd_data_i[NumCmd-1:0] : '0;
+  always_ff @(posedge clk_i) begin
+    single_q  <= $onehot(cmd_data_i) && cmd_data_i[31:NumCmd] == '0;
+    nonzero_q <= cmd_data_i != '0;
+    word_q    <= cmd_data_i[NumCmd-1:0];
+  end
+
+  assign cmd = (cmd_write_i && single_q) ? word_q : '0;
 
   assign cmd_arm_o = cmd[CmdArm];
   assign cmd_disarm_o = cmd[CmdDisarm];
@@ -78,7 +91,7 @@ module gz_regs_cmd
   assign pop_empty_o = cmd[CmdEvtPop] && evt_empty_i;
 
   // A write of zero is no command and is not refused.
-  assign refused_o = (cmd_write_i && !single && cmd_data_i != '0) ||
+  assign refused_o = (cmd_write_i && !single_q && nonzero_q) ||
       cmd_err_i ||
       (cmd[CmdTblRead] && !tbl_read_ok) ||
       (cmd[CmdEvtPop] && !evt_pop_ok) ||
@@ -87,26 +100,27 @@ module gz_regs_cmd
       (cmd[CmdTraceErrClr] && !trace_err_clr_ok);
 
   // PULSES
-  // These pulses leave one cycle after the access. The next access comes two
-  // cycles after this one at the earliest, so the unit status it checks
-  // already shows the pulse.
-  logic evt_pop_q;
-  logic sweep_start_q;
-  logic sweep_cancel_q;
-  logic trace_err_clr_q;
+  // The event pop leaves in the access cycle, so the record is back at the
+  // edge after the write. The sweep and trace pulses leave one cycle after the
+  // access. The next access comes two cycles after this one at the earliest,
+  // so the unit status it checks already shows the pulse.
+  logic     pop_accept;
+  logic     sweep_start_q;
+  logic     sweep_cancel_q;
+  logic     trace_err_clr_q;
   tbl_sel_e sweep_sel_q;
+
+  assign pop_accept = cmd[CmdEvtPop] && evt_pop_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_pop_q <= 1'b0;
       sweep_start_q <= 1'b0;
       sweep_cancel_q <= 1'b0;
       trace_err_clr_q <= 1'b0;
       sweep_sel_q <= TBL_STATE;
     end else begin
-      evt_pop_q <= cmd[CmdEvtPop] && evt_pop_ok;
-      sweep_start_q <= cmd[CmdSweepStart] && sweep_start_ok;
-      sweep_cancel_q <= cmd[CmdSweepCancel] && sweep_cancel_ok;
+      sweep_start_q   <= cmd[CmdSweepStart] && sweep_start_ok;
+      sweep_cancel_q  <= cmd[CmdSweepCancel] && sweep_cancel_ok;
       trace_err_clr_q <= cmd[CmdTraceErrClr] && trace_err_clr_ok;
       if (cmd[CmdSweepStart] && sweep_start_ok) begin
         sweep_sel_q <= sweep_table_i;
@@ -114,33 +128,25 @@ module gz_regs_cmd
     end
   end
 
-  assign evt_pop_o = evt_pop_q;
+  assign evt_pop_o = pop_accept;
   assign sweep_start_o = sweep_start_q;
   assign sweep_sel_o = sweep_sel_q;
   assign sweep_cancel_o = sweep_cancel_q;
   assign trace_err_clr_o = trace_err_clr_q;
 
   // EVENT POP
-  // Pops whose record has not come back are counted, so that the valid flag
-  // marks the record of the latest pop only.
-  logic [     1:0] pop_pending_q;
-  logic            pop_accept;
+  // Every pop on an empty FIFO clears the valid flag, also the one refused
+  // because the trace writer is enabled.
   logic            evt_valid_q;
   logic [RecW-1:0] evt_data_q;
 
-  assign pop_accept = cmd[CmdEvtPop] && evt_pop_ok;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pop_pending_q <= '0;
-      evt_valid_q   <= 1'b0;
-    end else begin
-      pop_pending_q <= pop_pending_q + 2'(pop_accept) - 2'(evt_data_valid_i);
-      if (pop_accept) begin
-        evt_valid_q <= 1'b0;
-      end else if (evt_data_valid_i && pop_pending_q == 2'd1) begin
-        evt_valid_q <= 1'b1;
-      end
+      evt_valid_q <= 1'b0;
+    end else if (pop_accept || pop_empty_o) begin
+      evt_valid_q <= 1'b0;
+    end else if (evt_data_valid_i) begin
+      evt_valid_q <= 1'b1;
     end
   end
 
@@ -187,9 +193,12 @@ module gz_regs_cmd
   `GZ_ASSERT(a_one_cmd_pulse, $onehot0(pulses))
   `GZ_ASSERT(a_cmd_err_with_cmd,
              cmd_err_i |-> cmd_arm_o || cmd_disarm_o || cmd_clear_o || cmd_preload_o)
-  `GZ_ASSERT(a_pop_data_expected, evt_data_valid_i |-> pop_pending_q != '0)
-  `GZ_ASSERT(a_pop_pending_range, pop_pending_q != 2'd3)
+  `GZ_ASSERT(a_cmd_data_held, cmd_write_i |-> $stable(cmd_data_i))
   `GZ_ASSERT(a_pop_not_empty, evt_pop_o |-> !evt_empty_i)
+  `GZ_ASSERT(a_pop_data_next, evt_pop_o |=> evt_data_valid_i)
+  `GZ_ASSERT(a_pop_data_expected, evt_data_valid_i |-> $past(evt_pop_o))
+  `GZ_ASSERT(a_pop_valid_next, evt_pop_o |=> ##1 evt_valid_o)
+  `GZ_ASSERT(a_pop_empty_clears, pop_empty_o |=> !evt_valid_o)
   `GZ_ASSERT_KNOWN_IF(a_cmd_known, cmd, 1'b1)
 
   `GZ_COVER(c_refused, refused_o)

@@ -293,18 +293,15 @@ module tb_regs;
     end
   end
 
-  // event FIFO returns a popped record two cycles after the pop
-  logic pop_delay_q = 1'b0;
-  int   pops = 0;
+  // event FIFO returns a popped record in the cycle after the pop, as the
+  // trigger unit does
+  int pops = 0;
 
   always @(posedge clk) begin
-    pop_delay_q <= rst_n && evt_pop;
-    evt_data_valid <= pop_delay_q;
+    evt_data_valid <= rst_n && evt_pop;
     if (rst_n && evt_pop) begin
       pops <= pops + 1;
-    end
-    if (pop_delay_q) begin
-      evt_data <= evt_rec_t'({4'h1, 60'd0, 32'hC0DE_0000 + 32'(pops), 32'h5A5A_0001});
+      evt_data <= evt_rec_t'({4'h1, 60'd0, 32'hC0DE_0001 + 32'(pops), 32'h5A5A_0001});
     end
   end
 
@@ -416,6 +413,7 @@ module tb_regs;
 
   // TESTS
   logic [31:0] value;
+  int          arms_before;
 
   initial begin
     int unsigned max_cycles;
@@ -721,21 +719,46 @@ module tb_regs;
     wr(12'h018, 32'h3);
     evt_empty = 1'b0;
     trig_stat.level = 7'd9;
+
+    // the popped record is valid in the transfer right after the pop
     wr(12'h008, 32'h20);
-    wait_cycles(4);
     rd_check(12'h0C0, 32'h0000_0901);
     rd_check(12'h0B0, 32'h5A5A_0001);
     rd_check(12'h0B4, 32'hC0DE_0001);
     rd_check(12'h0BC, 32'h1000_0000);
     rd_check(12'h00C, 32'h0009_0080);
     wr(12'h008, 32'h20);
-    wait_cycles(4);
     rd_check(12'h0B4, 32'hC0DE_0002);
+
+    // a pop on an empty FIFO clears the valid flag and keeps the data
+    evt_empty = 1'b1;
+    wr(12'h008, 32'h20);
+    rd_check(12'h0C0, 32'h0000_0900);
+    rd_check(12'h0B4, 32'hC0DE_0002);
+    wait_cycles(5);
+    rd_check(12'h0C0, 32'h0000_0900);
+    rd_check(12'h018, 32'h3);
+    wr(12'h018, 32'h3);
+    evt_empty = 1'b0;
+    wr(12'h008, 32'h20);
+    rd_check(12'h0C0, 32'h0000_0901);
+    rd_check(12'h0B4, 32'hC0DE_0003);
+
+    // with the trace writer enabled a pop is refused, and clears the valid
+    // flag only on an empty FIFO
     wr(12'h1C0, 32'h1);
     wr(12'h008, 32'h20);
+    rd_check(12'h0C0, 32'h0000_0901);
     rd_check(12'h018, 32'h1);
     wr(12'h018, 32'h1);
-    check("pops", 32'(pops), 32'h2);
+    evt_empty = 1'b1;
+    wr(12'h008, 32'h20);
+    rd_check(12'h0C0, 32'h0000_0900);
+    rd_check(12'h0B4, 32'hC0DE_0003);
+    rd_check(12'h018, 32'h3);
+    wr(12'h018, 32'h3);
+    evt_empty = 1'b0;
+    check("pops", 32'(pops), 32'h3);
 
     // SWEEP AND TRACE ERROR
     wr(12'h1E4, 32'h2);
@@ -848,6 +871,29 @@ module tb_regs;
     #1;
     psel = 1'b0;
     penable = 1'b0;
+
+    // and for a command, which takes effect once, after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    arms_before = arm_pulses;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 12'h008;
+    pwdata = 32'h1;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check("arm of a write started in reset", 32'(cmd_arm), 32'h1);
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    wait_cycles(2);
+    check("one arm after reset", 32'(arm_pulses - arms_before), 32'h1);
 
     // no error response while in reset
     @(negedge clk);
