@@ -394,6 +394,9 @@ module gz_trig
 
   // event FIFO
   `GZ_ASSERT(a_pop_not_empty, evt_pop_i |-> !evt_empty_o)
+  `GZ_ASSERT(a_pop_data_next, evt_pop_i |=> evt_data_valid_o)
+  `GZ_ASSERT(a_pop_frees_at_edge,
+             evt_pop_i && !push && !clear_i |=> level_q == $past(level_q) - EvtLevelW'(1))
   `GZ_ASSERT(a_level_range, level_q <= EvtFull)
   `GZ_ASSERT(a_ptr_level, (wptr_q - rptr_q) == level_q[EvtPtrW-1:0])
   `GZ_ASSERT(a_no_rw_collision, push && evt_pop_i |-> (wptr_q != rptr_q))
@@ -408,6 +411,7 @@ module gz_trig
   `GZ_COVER(c_drop, drop)
   `GZ_COVER(c_hold_waits, hold_valid_q && rec_req)
   `GZ_COVER(c_push_pop, push && evt_pop_i)
+  `GZ_COVER(c_pop_full_drop, drop && evt_pop_i)
   `GZ_COVER(c_ack_early, !trig_o && trig_ack_i && fire)
 
 endmodule

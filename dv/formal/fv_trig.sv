@@ -1,4 +1,4 @@
-// Harness for the trigger handshake of gz_trig, with its own model of when a sample fires.
+// Harness for the trigger handshake and the event pop of gz_trig, with its own fire model.
 module fv_trig
   import gz_pkg::*;
 (
@@ -28,6 +28,7 @@ module fv_trig
   logic                    trig_ack;
   logic                    evt_pop;
   logic                    evt_empty;
+  logic                    evt_data_valid;
   trig_stat_t              stat;
 
   // SOURCES
@@ -107,7 +108,7 @@ module fv_trig
       .trig_ack_i      (trig_ack),
       .evt_pop_i       (evt_pop),
       .evt_empty_o     (evt_empty),
-      .evt_data_valid_o(),
+      .evt_data_valid_o(evt_data_valid),
       .evt_data_o      (),
       .idle_o          (),
       .stat_o          (stat)
@@ -160,6 +161,8 @@ module fv_trig
   logic        ack_q;
   logic        clear_q;
   logic [31:0] merged_q;
+  logic        pop_q;
+  logic [ 6:0] level_q;
   logic        rise;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,12 +172,16 @@ module fv_trig
       ack_q    <= 1'b0;
       clear_q  <= 1'b0;
       merged_q <= '0;
+      pop_q    <= 1'b0;
+      level_q  <= '0;
     end else begin
       fire_q   <= fire;
       trig_q   <= trig;
       ack_q    <= trig_ack;
       clear_q  <= clear;
       merged_q <= stat.merged;
+      pop_q    <= evt_pop;
+      level_q  <= stat.level;
     end
   end
 
@@ -217,6 +224,11 @@ module fv_trig
       p_trig_falls : assert (!(trig_q && ack_q) || !trig);
       p_merged_count :
       assert (clear_q || &merged_q || stat.merged == merged_q + 32'(stat.merge_pulse));
+      p_pop_data : assert (evt_data_valid == pop_q);
+      p_pop_frees :
+      assert (clear_q || (stat.level + 7'(pop_q) - level_q) <= 7'd1);
+      p_pop_full_drops :
+      assert (clear_q || !(pop_q && level_q == 7'(EvtDepth)) || stat.level == 7'(EvtDepth - 1));
     end
   end
 
@@ -231,6 +243,12 @@ module fv_trig
   `GZ_ASSERT(a_trig_falls, trig && trig_ack |=> !trig)
   `GZ_ASSERT(a_merged_count, !$past(clear) && !(&$past(stat.merged)) |-> stat.merged == $past
                              (stat.merged) + 32'(stat.merge_pulse))
+  `GZ_ASSERT(a_pop_data, evt_data_valid == $past(evt_pop))
+  `GZ_ASSERT(a_pop_frees, !$past(clear) |-> (stat.level + 7'($past(evt_pop)) - $past(stat.level))
+                          <= 7'd1)
+  `GZ_ASSERT(a_pop_full_drops, !$past(clear) && $past(evt_pop) && $past(stat.level) == 7'(EvtDepth)
+                               |-> stat.level == 7'(EvtDepth - 1))
+  `GZ_COVER(c_pop_full, evt_pop && stat.level == 7'(EvtDepth))
   `GZ_COVER(c_merge, stat.merge_pulse)
   `GZ_COVER(c_rise, $rose(trig))
   `GZ_COVER(c_ack_before_trig, fire && trig_ack && !trig)
