@@ -293,18 +293,15 @@ module tb_regs;
     end
   end
 
-  // event FIFO returns a popped record two cycles after the pop
-  logic pop_delay_q = 1'b0;
-  int   pops = 0;
+  // event FIFO returns a popped record in the cycle after the pop, as the
+  // trigger unit does
+  int pops = 0;
 
   always @(posedge clk) begin
-    pop_delay_q <= rst_n && evt_pop;
-    evt_data_valid <= pop_delay_q;
+    evt_data_valid <= rst_n && evt_pop;
     if (rst_n && evt_pop) begin
       pops <= pops + 1;
-    end
-    if (pop_delay_q) begin
-      evt_data <= evt_rec_t'({4'h1, 60'd0, 32'hC0DE_0000 + 32'(pops), 32'h5A5A_0001});
+      evt_data <= evt_rec_t'({4'h1, 60'd0, 32'hC0DE_0001 + 32'(pops), 32'h5A5A_0001});
     end
   end
 
@@ -385,12 +382,38 @@ module tb_regs;
     check($sformatf("read %03h", addr), data, expected);
   endtask
 
+  // A transfer in reset: the access phase is held for three cycles, in each of
+  // which pready and pslverr must be low, and then abandoned.
+  task automatic apb_in_reset(input bit write, input logic [11:0] addr, input logic [31:0] data);
+    string what;
+    if (write) what = $sformatf("write %03h", addr);
+    else what = $sformatf("read %03h", addr);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : 32'h0;
+    pstrb = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (3) begin
+      #1;
+      check({"pready in reset, ", what}, 32'(pready), 32'h0);
+      check({"pslverr in reset, ", what}, 32'(pslverr), 32'h0);
+      @(negedge clk);
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
   endtask
 
   // TESTS
   logic [31:0] value;
+  int          arms_before;
 
   initial begin
     int unsigned max_cycles;
@@ -696,21 +719,46 @@ module tb_regs;
     wr(12'h018, 32'h3);
     evt_empty = 1'b0;
     trig_stat.level = 7'd9;
+
+    // the popped record is valid in the transfer right after the pop
     wr(12'h008, 32'h20);
-    wait_cycles(4);
     rd_check(12'h0C0, 32'h0000_0901);
     rd_check(12'h0B0, 32'h5A5A_0001);
     rd_check(12'h0B4, 32'hC0DE_0001);
     rd_check(12'h0BC, 32'h1000_0000);
     rd_check(12'h00C, 32'h0009_0080);
     wr(12'h008, 32'h20);
-    wait_cycles(4);
     rd_check(12'h0B4, 32'hC0DE_0002);
+
+    // a pop on an empty FIFO clears the valid flag and keeps the data
+    evt_empty = 1'b1;
+    wr(12'h008, 32'h20);
+    rd_check(12'h0C0, 32'h0000_0900);
+    rd_check(12'h0B4, 32'hC0DE_0002);
+    wait_cycles(5);
+    rd_check(12'h0C0, 32'h0000_0900);
+    rd_check(12'h018, 32'h3);
+    wr(12'h018, 32'h3);
+    evt_empty = 1'b0;
+    wr(12'h008, 32'h20);
+    rd_check(12'h0C0, 32'h0000_0901);
+    rd_check(12'h0B4, 32'hC0DE_0003);
+
+    // with the trace writer enabled a pop is refused, and clears the valid
+    // flag only on an empty FIFO
     wr(12'h1C0, 32'h1);
     wr(12'h008, 32'h20);
+    rd_check(12'h0C0, 32'h0000_0901);
     rd_check(12'h018, 32'h1);
     wr(12'h018, 32'h1);
-    check("pops", 32'(pops), 32'h2);
+    evt_empty = 1'b1;
+    wr(12'h008, 32'h20);
+    rd_check(12'h0C0, 32'h0000_0900);
+    rd_check(12'h0B4, 32'hC0DE_0003);
+    rd_check(12'h018, 32'h3);
+    wr(12'h018, 32'h3);
+    evt_empty = 1'b0;
+    check("pops", 32'(pops), 32'h3);
 
     // SWEEP AND TRACE ERROR
     wr(12'h1E4, 32'h2);
@@ -803,6 +851,61 @@ module tb_regs;
     #1;
     psel = 1'b0;
     penable = 1'b0;
+
+    // the same for an unmapped read, which still ends in an error after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 12'hFFC;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check("pslverr of an unmapped read in reset", 32'(pslverr), 32'h0);
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check("pslverr of an unmapped read started in reset", 32'(pslverr), 32'h1);
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // and for a command, which takes effect once, after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    arms_before = arm_pulses;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 12'h008;
+    pwdata = 32'h1;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check("arm of a write started in reset", 32'(cmd_arm), 32'h1);
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    wait_cycles(2);
+    check("one arm after reset", 32'(arm_pulses - arms_before), 32'h1);
+
+    // no error response while in reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    apb_in_reset(1'b0, 12'hFFC, 32'h0);
+    apb_in_reset(1'b1, 12'hFFC, 32'h0);
+    apb_in_reset(1'b1, 12'h000, 32'h5);
+    apb_in_reset(1'b1, 12'h044, 32'h0);
+    @(negedge clk);
+    rst_n = 1'b1;
+    rd_check(12'h000, 32'h475A_4C41);
+    rd_check(12'h044, 32'h8);
 
     wait_cycles(2);
     if (errors == 0) begin
