@@ -153,9 +153,10 @@ Commands are written to ``CMD``, one bit per write. A write of zero does
 nothing. A write with more than one bit set or with a bit above 8, or a
 command in a state that does not allow it, is refused: nothing happens,
 ``ERROR.cmd_refused`` and ``IRQ_STATUS.cmd_err`` are set. The APB transfer
-itself completes without ``pslverr_o``. ARM, DISARM, CLEAR and PRELOAD take
-effect at the edge that completes the write; the other commands take effect
-one cycle later, so their effect is visible to the next APB access.
+itself completes without ``pslverr_o``. ARM, DISARM, CLEAR, PRELOAD,
+TBL_READ and EVT_POP take effect at the edge that completes the write.
+SWEEP_START, SWEEP_CANCEL and TRACE_ERR_CLR take effect one cycle later,
+which is still before the next APB access can see them.
 
 The shadow registers are LANE_SEL, VEC_MASK, IDLE_VALUE, IDLE_CARE, IDLE_CFG,
 COMP_CFG, TRIG_ENABLE and EVT_ENABLE. Every other register takes effect at
