@@ -504,27 +504,38 @@ module gz_trace
       if (rewind_valid_q && !error_q && outstanding_q == '0 && w_bursts_q == '0) begin
         rewind_valid_q <= 1'b0;
       end
-      if (restart) begin
+      // The pointer reads zero from the enable on and old bursts leave it there, so
+      // software never takes the old buffer's offsets for unread records of the new one.
+      if (restart_want) begin
         wrptr_q <= '0;
+      end
+      if (restart) begin
         rewind_valid_q <= 1'b0;
       end
     end
   end
 
   // WATERMARK
+  // The mark is judged on the new buffer alone, so it waits for the start-over.
+  logic wmark_reach;
+
+  assign wmark_reach = mem_enable && !restart_want && (cfg_i.wmark != '0) && unread_reach;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wmark_hit_q <= 1'b0;
     end else begin
-      wmark_hit_q <= mem_enable && (cfg_i.wmark != '0) && unread_reach;
+      wmark_hit_q <= wmark_reach;
     end
   end
 
-  assign wmark_pulse_o = mem_enable && (cfg_i.wmark != '0) && unread_reach && !wmark_hit_q;
+  assign wmark_pulse_o = wmark_reach && !wmark_hit_q;
   assign err_pulse_o = err_resp && !error_q;
   assign error_o = error_q;
   assign resp_o = resp_q;
-  assign full_o = mem_enable && (space_bytes < 32'(BeatBytes));
+  // While the start-over waits, the space is that of the new buffer from offset zero.
+  assign full_o = mem_enable && (restart_want ? (cfg_i.rdptr - 32'(BeatBytes) < 32'(BeatBytes)) :
+                                                (space_bytes < 32'(BeatBytes)));
   assign wrptr_o = wrptr_q;
   assign lost_o = lost_q;
   assign idle_o = intake_idle && !buf_valid && (outstanding_q == '0) && !aw_pending_q &&
@@ -548,6 +559,9 @@ module gz_trace
              awvalid_o |-> ({1'b0, awaddr_o[11:0]} + {1'b0, awlen_o, 4'h0} + 13'd16 <= 13'd4096))
   `GZ_ASSERT(a_unassigned_bound, unassigned_q <= buf_count + BufCntW'(buf_push))
   `GZ_ASSERT(a_no_issue_on_error, err_resp |=> !$rose(awvalid_o))
+  `GZ_ASSERT(a_wrptr_cleared, mem_enable && !enable_q |=> wrptr_q == '0)
+  `GZ_ASSERT(a_wrptr_waits, restart_pend_q |-> wrptr_q == '0)
+  `GZ_ASSERT(a_wmark_waits, restart_want |-> !wmark_pulse_o && !wmark_hit_q)
 
 `ifndef SYNTHESIS
   // the bounds from the current read pointer and offset
