@@ -291,14 +291,26 @@ module tb_trace;
     end
   end
 
-  // Software reads every record as soon as it is written, and sets the read
-  // pointer to zero while the writer is disabled.
+  // Software sets the read pointer to zero while the writer is disabled. With
+  // follow set it reads every record as soon as it is written, and otherwise
+  // reads none.
   logic enable;
+  logic follow;
   logic [31:0] rdptr_q;
+  logic [31:0] size;
+  logic [31:0] wmark;
 
-  always @(posedge clk_i) rdptr_q <= enable ? wrptr : '0;
+  always @(posedge clk_i) rdptr_q <= !enable ? '0 : follow ? wrptr : rdptr_q;
 
-  assign cfg = '{enable: enable, stream: 1'b0, base: Base, size: Size, rdptr: rdptr_q, wmark: 32'd0};
+  assign cfg = '{enable: enable, stream: 1'b0, base: Base, size: size, rdptr: rdptr_q,
+                 wmark: wmark};
+
+  // WATERMARK PULSES
+  int wmark_pulses;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && wmark_pulse) wmark_pulses++;
+  end
 
   // MAIN
   string test_name;
@@ -447,6 +459,126 @@ module tb_trace;
              new_beats);
   endtask
 
+  // Waits until every record given is written and the writer is idle.
+  task automatic drain(longint limit);
+    longint start_cycle;
+    start_cycle = cycle;
+    while ((events_left != 0 || !idle) && cycle < start_cycle + limit) @(posedge clk_i);
+    repeat (20) @(posedge clk_i);
+    if (!idle) fail("writer not idle after its records");
+  endtask
+
+  // A memory enable with okay bursts in flight. From the edge after the enable
+  // the write pointer reads zero, the responses of the old bursts leave it
+  // there, and it then counts only the new lap's okay beats.
+  task automatic test_enable_in_flight();
+    longint start_cycle;
+    int okay_at_enable;
+    int new_okay;
+    int new_beats;
+    start_cycle = cycle;
+    events_left = 20;
+    drain(40000);
+    if (wrptr != 32'h140) fail($sformatf("write pointer %0h after 20 records", wrptr));
+
+    events_left = 60;
+    hold_b = 1'b1;
+    while (done_ids.size() < 3 && cycle < start_cycle + 60000) @(posedge clk_i);
+    enable <= 1'b0;
+    repeat (3) @(posedge clk_i);
+
+    // counts are read between edges
+    @(negedge clk_i);
+    if (done_ids.size() == 0) fail("no burst in flight at the enable");
+    old_bursts = aw_taken + int'(awvalid);
+    okay_at_enable = okay_beats;
+    enable = 1'b1;
+    events_left = 30;
+    @(negedge clk_i);
+    hold_b = 1'b0;
+    while ((events_left != 0 || !idle) && cycle < start_cycle + 120000) begin
+      new_okay = okay_beats - okay_at_enable - okay_old;
+      if (wrptr > 32'(16 * new_okay)) begin
+        fail($sformatf("write pointer %0h with %0d new beats OKAY, %0d of %0d bursts answered",
+                       wrptr, new_okay, responses, old_bursts));
+      end
+      @(negedge clk_i);
+    end
+    repeat (20) @(posedge clk_i);
+    if (!idle) fail("writer not idle after the restart");
+
+    new_beats = check_image_from_zero();
+    new_okay  = okay_beats - okay_at_enable - okay_old;
+    if (new_beats != new_okay) begin
+      fail($sformatf("pointer covers %0d beats, %0d new beats answered OKAY", new_beats, new_okay));
+    end
+    if (lost != 0) fail($sformatf("%0d records lost without an error", lost));
+    $display("%s: %0d records before the enable, %0d after it", test_name,
+             okay_at_enable + okay_old, new_beats);
+  endtask
+
+  // A memory enable after a lap that left unread bytes above the new mark,
+  // with nothing in flight. The mark is judged on the new buffer alone, so
+  // it is crossed once, by the new records.
+  task automatic test_enable_wmark();
+    int pulses_at_enable;
+    follow = 1'b0;
+    wmark = 32'h800;
+    events_left = 100;
+    drain(40000);
+    if (wrptr != 32'h640) fail($sformatf("write pointer %0h after 100 records", wrptr));
+    if (wmark_pulses != 0) fail("watermark crossed below the mark");
+
+    enable <= 1'b0;
+    @(posedge clk_i);
+    while (!idle) @(posedge clk_i);
+    repeat (3) @(posedge clk_i);
+    size  = 32'h800;
+    wmark = 32'h400;
+    @(negedge clk_i);
+    pulses_at_enable = wmark_pulses;
+    enable = 1'b1;
+    repeat (20) begin
+      @(negedge clk_i);
+      if (wrptr != 0) fail($sformatf("write pointer %0h after the enable", wrptr));
+    end
+    if (wmark_pulses != pulses_at_enable) fail("watermark crossed on the old buffer");
+
+    events_left = 64;
+    drain(40000);
+    if (wrptr != 32'h400) fail($sformatf("write pointer %0h after 64 new records", wrptr));
+    if (wmark_pulses != pulses_at_enable + 1) begin
+      fail($sformatf("%0d watermark crossings on the new buffer, expected 1",
+                     wmark_pulses - pulses_at_enable));
+    end
+    void'(check_image_from_zero());
+  endtask
+
+  // A memory enable after a lap that ended 16 bytes behind the new read
+  // pointer. The new buffer is empty, so it is not full.
+  task automatic test_enable_full();
+    events_left = 255;
+    drain(80000);
+    if (wrptr != 32'hFF0) fail($sformatf("write pointer %0h after 255 records", wrptr));
+
+    enable <= 1'b0;
+    @(posedge clk_i);
+    while (!idle) @(posedge clk_i);
+    repeat (3) @(posedge clk_i);
+    @(negedge clk_i);
+    enable = 1'b1;
+    repeat (20) begin
+      #1;
+      if (full) fail("buffer full after the enable");
+      @(negedge clk_i);
+    end
+
+    events_left = 10;
+    drain(40000);
+    if (wrptr != 32'hA0) fail($sformatf("write pointer %0h after 10 new records", wrptr));
+    void'(check_image_from_zero());
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "alternate";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -464,6 +596,10 @@ module tb_trace;
     events_left = 0;
     sweeps_left = 0;
     enable = 1'b0;
+    follow = 1'b1;
+    size = Size;
+    wmark = 32'd0;
+    wmark_pulses = 0;
 
     rst_ni = 1'b0;
     repeat (3) @(posedge clk_i);
@@ -477,6 +613,9 @@ module tb_trace;
       "restart_error": test_restart_error(1'b0);
       "restart_in_flight": test_restart_error(1'b1);
       "restart_busy": test_restart_busy();
+      "enable_in_flight": test_enable_in_flight();
+      "enable_wmark": test_enable_wmark();
+      "enable_full": test_enable_full();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
