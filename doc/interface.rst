@@ -1067,12 +1067,16 @@ second or third cycle after that edge. An AW that rises in the first cycle
 after it was decided from the old read pointer, which can only understate
 the free space.
 
-A memory enable starts the buffer over once every burst in flight has
-responded. Until then ``TRACE_WRPTR`` keeps its value. Then the next record
-goes to offset zero, ``TRACE_WRPTR`` reads zero and a rewind still pending
-from an error is dropped, so software sets ``TRACE_RDPTR`` to zero before it
-enables the writer. Records of bursts that were in flight at the enable
-belong to the old buffer and are not counted in ``TRACE_LOST``. Writing 1 to
+A memory enable starts a new buffer. ``TRACE_WRPTR`` reads zero from the
+edge that completes the enable, and responses to bursts issued before that
+edge never move it, so software sets ``TRACE_RDPTR`` to zero before it enables
+the writer and then finds the new buffer empty. The start-over waits until
+every burst in flight at the enable has responded, and no burst is issued
+meanwhile. Then the next record goes to offset zero and a rewind still pending
+from an error is dropped. While the start-over waits, ``TRACE_STATUS.full``
+is that of the new buffer from offset zero and ``IRQ_STATUS.trace_wmark`` is
+not set. The records of old bursts that respond OKAY stay in the old buffer,
+and those of old bursts that fail are counted in ``TRACE_LOST``. Writing 1 to
 ``TRACE_CTRL.enable`` while the writer is enabled has no effect. The enable
 clears neither ``TRACE_STATUS.error`` nor ``TRACE_LOST``, and while an error
 is set no burst is issued, so writing after an enable waits for
@@ -1087,10 +1091,11 @@ already taken are written from the rewind point, and new records are taken
 only once the writer is enabled again.
 
 ``IRQ_STATUS.trace_wmark`` is set when the unread bytes reach
-``TRACE_WMARK`` while the writer is enabled for memory. It is set once per
-crossing: a clear while the unread bytes are still at or above the mark
-leaves it clear until they have fallen below the mark and reached it again,
-and an enable with the unread bytes already at the mark counts as a crossing.
+``TRACE_WMARK`` while the writer is enabled for memory and no start-over
+waits. It is set once per crossing: a clear while the unread bytes are still
+at or above the mark leaves it clear until they have fallen below the mark and
+reached it again, and a start-over with the unread bytes already at the mark
+counts as a crossing.
 A ``TRACE_WMARK`` of zero turns it off. ``TRACE_BASE`` and
 ``TRACE_SIZE`` (multiples of 16 bytes, size 256 bytes or more) can be
 written only while the writer is disabled and idle.
