@@ -46,6 +46,7 @@ module fv_trace
   logic                      bready;
   logic                      idle;
   logic                      error;
+  logic                      wmark_pulse;
   logic       [        31:0] wrptr;
 
   // SOFTWARE
@@ -165,7 +166,7 @@ module fv_trace
       .resp_o          (),
       .full_o          (),
       .err_pulse_o     (),
-      .wmark_pulse_o   (),
+      .wmark_pulse_o   (wmark_pulse),
       .wrptr_o         (wrptr),
       .lost_o          ()
   );
@@ -261,11 +262,12 @@ module fv_trace
   logic [AxiIdW-1:0]       head_q;
   logic                    poison_q;  // a failed burst retired in this run
   logic [      31:0]       wrptr_prev_q;
-  logic                    restart_prev_q;  // enabled while idle in the last cycle
+  logic                    enable_rose_q;  // enabled in the last cycle
   logic                    enable_prev_q;
   logic [       2:0]       stall_q;  // cycles an okay head has waited
   logic                    head_ok;
   logic                    head_fail;
+  logic                    old_retire;  // an okay burst issued before the last enable
   logic                    advance;
   logic [      31:0]       head_end;
   logic [      31:0]       aw_offset;
@@ -288,9 +290,11 @@ module fv_trace
   assign head_fail = sh_valid_q[head_q] && sh_answered_q[head_q] && (!sh_okay_q[head_q] || poison_q);
   assign head_end = (sh_offset_q[head_q] + 32'(sh_beats_q[head_q]) * BeatBytes == size_q) ? '0 :
                     sh_offset_q[head_q] + 32'(sh_beats_q[head_q]) * BeatBytes;
-  // The restart empties the shadow before the write pointer drops to zero, so a
-  // drop with bursts in the shadow is an advance.
-  assign advance = (wrptr != wrptr_prev_q) && !(restarted_q && sh_valid_q == '0 && wrptr == '0);
+  // The write pointer drops to zero at the edge after an enable and stays there
+  // while old bursts answer, so the shadow retires an okay old burst without
+  // an advance.
+  assign advance = (wrptr != wrptr_prev_q) && !enable_rose_q;
+  assign old_retire = restarted_q && head_ok;
   assign aw_offset = 32'(AxiAddrW'(awaddr - base_q));
   assign aw_page_end = {1'b0, awaddr[11:0]} + {1'b0, awlen, 4'h0} + 13'd16;
   assign aw_end = aw_offset + {20'd0, awlen, 4'h0} + 32'd16;
@@ -299,7 +303,7 @@ module fv_trace
 
   always_comb begin
     sh_valid_d = sh_valid_q;
-    if (advance || head_fail) begin
+    if (advance || head_fail || old_retire) begin
       sh_valid_d[head_q] = 1'b0;
     end
     if (new_burst) begin
@@ -319,7 +323,7 @@ module fv_trace
       head_q           <= '0;
       poison_q         <= 1'b0;
       wrptr_prev_q     <= '0;
-      restart_prev_q   <= 1'b0;
+      enable_rose_q    <= 1'b0;
       enable_prev_q    <= 1'b0;
       stall_q          <= '0;
       aw_outstanding_q <= '0;
@@ -335,7 +339,7 @@ module fv_trace
       rdptr_prev_q   <= rdptr_q;
       wrptr_prev_q   <= wrptr;
       enable_prev_q  <= enable_q;
-      restart_prev_q <= enable_q && !enable_prev_q && idle;
+      enable_rose_q  <= enable_q && !enable_prev_q;
       blocked_prev_q <= blocked_q;
       unblock_prev_q <= blocked_q && cleared_q && (sh_valid_q & ~sh_answered_q) == '0 &&
                         wq_count_q == '0;
@@ -359,7 +363,7 @@ module fv_trace
         sh_answered_q[bid] <= 1'b1;
         sh_okay_q[bid]     <= !bresp[1];
       end
-      if (advance || head_fail) begin
+      if (advance || head_fail || old_retire) begin
         head_q <= head_q + 1'b1;
       end
       if (sh_valid_d == '0) begin
@@ -367,7 +371,7 @@ module fv_trace
       end else if (head_fail) begin
         poison_q <= 1'b1;
       end
-      stall_q <= (head_ok && !advance) ? stall_q + 3'd1 : '0;
+      stall_q <= (head_ok && !advance && !restarted_q) ? stall_q + 3'd1 : '0;
 
       aw_outstanding_q <= aw_outstanding_q + 4'(aw_fire) - 4'(b_fire);
 
@@ -482,11 +486,12 @@ module fv_trace
   // shadow against the slots
   always_comb begin
     inv_shadow = (lag == '0 || lag == SlotW'(1)) && (lag == '0 || (sh_valid_q[head_q] &&
-                 sh_answered_q[head_q] && advance == head_ok)) && (lag != '0 || !advance) &&
+                 sh_answered_q[head_q] && (advance || old_retire) == head_ok)) &&
+                 (lag != '0 || !advance) &&
                  (!(poison_q || (lag != '0 && !sh_okay_q[head_q])) || u_dut.failing_q) &&
                  (!u_dut.failing_q || poison_q || (lag != '0 && !sh_okay_q[head_q]) ||
                   outstanding == '0) &&
-                 (stall_q == '0 || (stall_q == 3'd1 && advance));
+                 (stall_q == '0 || (stall_q == 3'd1 && (advance || old_retire)));
     for (int i = 0; i < Slots; i++) begin
       inv_shadow &= sh_valid_q[i] == ((u_dut.slot_valid_q[i] && !(new_burst && awid == AxiIdW'(i)))
                     || (lag != '0 && head_q == AxiIdW'(i)));
@@ -509,18 +514,25 @@ module fv_trace
     logic [SlotW-1:0] slot;
     logic [SlotW-1:0] last;
 
+    // While the start-over waits the pointer is zero, and the old lap's offsets
+    // are dropped at the start-over.
     inv_chain = u_dut.wrptr_q[3:0] == '0 && u_dut.wrptr_q < size_q &&
                 u_dut.next_off_q[3:0] == '0 && u_dut.next_off_q < size_q &&
                 (!u_dut.failing_q || u_dut.rewind_valid_q) &&
-                (!u_dut.rewind_valid_q || u_dut.failing_q || outstanding == '0) &&
-                (!u_dut.rewind_valid_q || u_dut.rewind_off_q == u_dut.wrptr_q);
+                (!u_dut.rewind_valid_q || u_dut.failing_q || outstanding == '0);
+    if (u_dut.restart_pend_q) begin
+      inv_chain &= u_dut.wrptr_q == '0;
+    end else begin
+      inv_chain &= !u_dut.rewind_valid_q || u_dut.rewind_off_q == u_dut.wrptr_q;
+    end
     last = u_dut.tail_q - 1'b1;
     if (outstanding == '0) begin
-      inv_chain &= u_dut.rewind_valid_q || u_dut.next_off_q == u_dut.wrptr_q;
+      inv_chain &= u_dut.rewind_valid_q || u_dut.restart_pend_q ||
+                   u_dut.next_off_q == u_dut.wrptr_q;
     end else begin
       inv_chain &= u_dut.next_off_q == burst_end(u_dut.slot_burst_q[last].offset,
                                                  5'(u_dut.slot_burst_q[last].beats), size_q);
-      if (!u_dut.failing_q) begin
+      if (!u_dut.failing_q && !u_dut.restart_pend_q) begin
         inv_chain &= u_dut.slot_burst_q[u_dut.head_q].offset == u_dut.wrptr_q;
       end
     end
@@ -606,6 +618,7 @@ module fv_trace
       r_restart_error : cover (enable_q && !enable_prev_q && error);
       r_restart_busy : cover (enable_q && !enable_prev_q && error && aw_outstanding_q != '0);
       r_new_lap_busy : cover (new_burst && restarted_busy_q);
+      r_old_okay : cover (old_retire && enable_q);
       r_clear_race : cover (err_clr && b_fire && bresp[1]);
       r_space_full : cover (new_burst && 33'({awlen, 4'h0}) + 33'd16 == free_bytes);
     end
@@ -633,7 +646,9 @@ module fv_trace
       p_wrptr_okay : assert (!advance || head_ok);
       p_wrptr_from : assert (!advance || wrptr_prev_q == sh_offset_q[head_q]);
       p_wrptr_to : assert (!advance || wrptr == head_end);
-      p_wrptr_restart : assert (!restart_prev_q || wrptr == '0);
+      p_wrptr_cleared : assert (!restarted_q || wrptr == '0);
+      p_wmark_waits : assert (!wmark_pulse || !((restarted_q && sh_valid_q != '0) ||
+                                                (enable_q && !enable_prev_q)));
       p_wrptr_moves : assert (stall_q < 3'd4);
       p_restart_offset : assert (!(new_burst && restarted_q) || aw_offset == '0);
       p_restart_quiet : assert (!(new_burst && restarted_q) ||
@@ -673,7 +688,10 @@ module fv_trace
   `GZ_ASSERT(a_wrptr_okay, advance |-> head_ok)
   `GZ_ASSERT(a_wrptr_step, advance |-> $past(wrptr)
                            == sh_offset_q[head_q] && wrptr == head_end)
-  `GZ_ASSERT(a_wrptr_moves, head_ok |-> ##[0:3] !$stable(wrptr))
+  `GZ_ASSERT(a_wrptr_moves, head_ok && !restarted_q |-> ##[0:3] (!$stable(wrptr) || restarted_q))
+  `GZ_ASSERT(a_wrptr_cleared, restarted_q |-> wrptr == '0)
+  `GZ_ASSERT(a_wmark_waits, wmark_pulse |-> !((restarted_q && sh_valid_q != '0) ||
+                                              (enable_q && !enable_prev_q)))
   `GZ_ASSERT(a_restart_offset, $rose(awvalid) && restarted_q |-> aw_offset == '0)
   `GZ_ASSERT(a_restart_quiet, $rose(awvalid) && restarted_q |-> wrptr == '0 && sh_valid_q == '0
                               && aw_outstanding_q == '0)
@@ -693,5 +711,6 @@ module fv_trace
   `GZ_COVER(c_restart_error, $rose(enable_q) && error)
   `GZ_COVER(c_restart_busy, $rose(enable_q) && error && aw_outstanding_q != '0)
   `GZ_COVER(c_new_lap_busy, $rose(awvalid) && restarted_busy_q)
+  `GZ_COVER(c_old_okay, old_retire && enable_q)
 
 endmodule
