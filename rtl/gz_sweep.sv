@@ -157,6 +157,15 @@ module gz_sweep
                      (dir_ack_i && own_dir == OwnSweep) ||
                      (chunk_ack_i && own_chunk == OwnSweep);
 
+  // A granted read keeps its port until the acknowledge, so a cancel may leave a read state
+  // only while the sweep holds no port.
+  logic sweep_owns;
+  logic stop;
+
+  assign sweep_owns = (own_state == OwnSweep) || (own_trans == OwnSweep) ||
+                      (own_dir == OwnSweep) || (own_chunk == OwnSweep);
+  assign stop = cancel_q || cancel_i;
+
   // RECORDS
   logic              entry_valid;
   logic [RecW-1:0]   entry_rec;
@@ -228,8 +237,10 @@ module gz_sweep
       end
 
       case (state_q)
+        // Chunks are swept with their directory entries, so a start for the chunk table is
+        // ignored. The register file never gives one.
         SwIdle: begin
-          if (start_i) begin
+          if (start_i && sel_i != TBL_CHUNK) begin
             state_q <= SwRead;
             sel_q <= sel_i;
             index_q <= '0;
@@ -241,28 +252,36 @@ module gz_sweep
 
         SwRead: begin
           if (sweep_ack) begin
-            if (entry_valid) begin
+            if (stop || (!entry_valid && last_index)) begin
+              state_q <= SwDone;
+            end else if (entry_valid) begin
               rec_q <= entry_rec;
               state_q <= SwEmit;
               after_emit_chunk_q <= (sel_q == TBL_DIR);
               dir_index_q <= index_q[DirIdxW-1:0];
               chunk_q <= dir_data_i.head;
               chunks_left_q <= 7'(dir_chunks_m1) + 7'd1;
-            end else if (last_index || cancel_q || cancel_i) begin
-              state_q <= SwDone;
             end else begin
               index_q <= next_index(sel_q, index_q);
             end
+          end else if (stop && !sweep_owns) begin
+            state_q <= SwDone;
           end
         end
 
         SwChunk: begin
           if (sweep_ack) begin
-            rec_q <= chunk_rec;
-            state_q <= SwEmit;
-            after_emit_chunk_q <= (chunks_left_q > 7'd1);
-            chunks_left_q <= chunks_left_q - 7'd1;
-            chunk_q <= chunk_data_i.next;
+            if (stop) begin
+              state_q <= SwDone;
+            end else begin
+              rec_q <= chunk_rec;
+              state_q <= SwEmit;
+              after_emit_chunk_q <= (chunks_left_q > 7'd1);
+              chunks_left_q <= chunks_left_q - 7'd1;
+              chunk_q <= chunk_data_i.next;
+            end
+          end else if (stop && !sweep_owns) begin
+            state_q <= SwDone;
           end
         end
 
@@ -306,5 +325,21 @@ module gz_sweep
   `GZ_ASSERT(a_chunk_req_held, chunk_req_o && !chunk_ack_i |=> chunk_req_o && $stable(chunk_index_o))
   `GZ_ASSERT(a_rec_stable, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
   `GZ_ASSERT(a_no_start_busy, start_i |-> !busy_o)
+  `GZ_ASSERT(a_no_chunk_table, sel_q != TBL_CHUNK)
+  `GZ_ASSERT(a_owns_in_read, sweep_owns |-> state_q == SwRead || state_q == SwChunk)
+
+  // the port waited on is always requested
+  `GZ_ASSERT(a_state_requested, state_q == SwRead && sel_q == TBL_STATE |-> state_req_o)
+  `GZ_ASSERT(a_trans_requested, state_q == SwRead && sel_q == TBL_TRANS |-> trans_req_o)
+  `GZ_ASSERT(a_dir_requested, state_q == SwRead && sel_q == TBL_DIR |-> dir_req_o)
+  `GZ_ASSERT(a_chunk_requested, state_q == SwChunk |-> chunk_req_o)
+
+  // cancel progress
+  `GZ_ASSERT(a_cancel_unowned,
+             (state_q == SwRead || state_q == SwChunk) && stop && !sweep_owns |=> state_q == SwDone)
+  `GZ_ASSERT(a_cancel_at_ack,
+             (state_q == SwRead || state_q == SwChunk) && stop && sweep_ack |=> state_q == SwDone)
+  `GZ_ASSERT(a_cancel_at_take, rec_valid_o && rec_ready_i && stop |=> state_q == SwDone)
+  `GZ_ASSERT(a_done_to_idle, state_q == SwDone |=> state_q == SwIdle)
 
 endmodule
