@@ -1,4 +1,4 @@
-// Harness for the read-port sharing of gz_sweep between the register file and the sweep.
+// Harness for the read-port sharing and the cancel of gz_sweep.
 module fv_sweep
   import gz_pkg::*;
 (
@@ -68,6 +68,7 @@ module fv_sweep
 
   // SWEEP CONTROL
   logic     busy;
+  logic     done;
   logic     start;
   tbl_sel_e sel;
   logic     cancel;
@@ -117,7 +118,7 @@ module fv_sweep
       .rec_ready_i       (rec_ready),
       .rec_o             (),
       .busy_o            (busy),
-      .done_pulse_o      (),
+      .done_pulse_o      (done),
       .cancelled_o       (),
       .records_o         ()
   );
@@ -151,19 +152,52 @@ module fv_sweep
     sweep_index[3] = IndexW'(u_dut.chunk_q);
   end
 
+  // CANCEL
+  // A sweep stalls only on the acknowledge of a port it holds or on the take
+  // of the record it offers. In any other cycle after a cancel it must move
+  // on to its done cycle, and the only record it offers is the one it offered
+  // when the cancel came.
+  logic [Ports-1:0] sweep_owns;
+  logic             stall;
+  logic             stopping;
+  logic             stopping_q;  // cancelled in an earlier cycle of this sweep
+  logic             flight_q;  // the record offered at the cancel still waits
+
+  assign sweep_owns = {
+    u_dut.own_chunk == OwnSweep,
+    u_dut.own_dir == OwnSweep,
+    u_dut.own_trans == OwnSweep,
+    u_dut.own_state == OwnSweep
+  };
+  assign stall = (sweep_owns != '0 && sweep_took == '0) || (rec_valid && !rec_ready);
+  assign stopping = cancel || stopping_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stopping_q <= 1'b0;
+      flight_q   <= 1'b0;
+    end else begin
+      stopping_q <= busy && !done && stopping;
+      flight_q   <= busy && stopping && rec_valid && !rec_ready;
+    end
+  end
+
   // PREVIOUS CYCLE AND WAIT COUNT
   logic [Ports-1:0]             held_q;  // requested and not acknowledged
   logic [Ports-1:0][IndexW-1:0] index_q;
   logic [Ports-1:0][       1:0] sweep_turns_q;  // sweep reads while the register file waits
+  logic                         moving_q;  // a cycle after a cancel without a stall
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q        <= '0;
       index_q       <= '0;
       sweep_turns_q <= '0;
+      moving_q      <= 1'b0;
     end else begin
-      held_q  <= port_req & ~port_ack;
-      index_q <= port_index;
+      held_q   <= port_req & ~port_ack;
+      index_q  <= port_index;
+      moving_q <= busy && stopping && !stall;
       for (int port = 0; port < Ports; port++) begin
         if (!regs_req_q[port] || regs_ack[port]) begin
           sweep_turns_q[port] <= '0;
@@ -217,9 +251,19 @@ module fv_sweep
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       p_sweep_one_port : assert ((sweep_took & (sweep_took - 1'b1)) == '0);
+      p_no_chunk_table : assert (u_dut.sel_q != TBL_CHUNK);
+      p_owns_in_read : assert (sweep_owns == '0 || sweep_req != '0);
+      p_cancel_progress : assert (!moving_q || !busy || done);
+      p_no_record_after : assert (!(stopping_q && rec_valid) || flight_q);
     end
   end
 
   `GZ_ASSERT(a_sweep_one_port, $onehot0(sweep_took))
+  `GZ_ASSERT(a_no_chunk_table, u_dut.sel_q != TBL_CHUNK)
+  `GZ_ASSERT(a_owns_in_read, sweep_owns != '0 |-> sweep_req != '0)
+  `GZ_ASSERT(a_cancel_progress, busy && stopping && !stall |=> !busy || done)
+  `GZ_ASSERT(a_no_record_after, stopping_q && rec_valid |-> flight_q)
+  `GZ_COVER(c_cancel_stalled, busy && stopping && stall)
+  `GZ_COVER(c_cancel_unowned, busy && cancel && sweep_req != '0 && sweep_owns == '0)
 
 endmodule
