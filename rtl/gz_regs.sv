@@ -208,6 +208,9 @@ module gz_regs
   assign max_depth_new = 4'(strobe_merge(comp_cfg_word, pwdata_i, strb_mask));
   assign trace_size_new = strobe_merge(trace_size_q, pwdata_i, strb_mask);
 
+  tbl_sel_e sweep_table_new;
+  assign sweep_table_new = tbl_sel_e'(pstrb_i[0] ? pwdata_i[1:0] : sweep_table_q);
+
   // COMMAND AND TABLE STATE
   logic             tbl_busy;
   word_t            tbl_status_word;
@@ -370,6 +373,7 @@ module gz_regs
       RegSweepCtrl: begin
         cfg_word = WordW'(sweep_table_q);
         writable = 1'b1;
+        illegal  = sweep_table_new == TBL_CHUNK;
       end
 
       default: mapped = stat_hit;
@@ -634,7 +638,7 @@ module gz_regs
         RegTraceSize: trace_size_q <= trace_size_new;
         RegTraceRdPtr: trace_rdptr_q <= strobe_merge(trace_rdptr_q, pwdata_i, strb_mask);
         RegTraceWmark: trace_wmark_q <= strobe_merge(trace_wmark_q, pwdata_i, strb_mask);
-        RegSweepCtrl: sweep_table_q <= tbl_sel_e'(pstrb_i[0] ? pwdata_i[1:0] : sweep_table_q);
+        RegSweepCtrl: sweep_table_q <= sweep_table_new;
         default: ;
       endcase
     end
@@ -684,6 +688,8 @@ module gz_regs
   `GZ_ASSERT_KNOWN_IF(a_apb_wdata_known, {pwdata_i, pstrb_i}, psel_i && pwrite_i)
   `GZ_ASSERT_KNOWN_IF(a_prdata_known, prdata_o, rd_access)
   `GZ_ASSERT_KNOWN_IF(a_irq_known, irq_o, 1'b1)
+
+  `GZ_ASSERT(a_sweep_table_legal, sweep_table_q != TBL_CHUNK)
 
   `GZ_COVER(c_slverr, pslverr_o)
   `GZ_COVER(c_irq_set_and_clear, (irq_set & irq_clear) != '0)
