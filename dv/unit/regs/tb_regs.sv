@@ -432,7 +432,8 @@ module tb_regs;
 
     // READ BACK
     for (int i = 0; i < NumRows; i++) begin
-      if (rows[i].writable && rows[i].addr != 12'h008 && rows[i].addr != 12'h1C0) begin
+      if (rows[i].writable && rows[i].addr != 12'h008 && rows[i].addr != 12'h1C0 &&
+          rows[i].addr != 12'h1E4) begin
         wr(rows[i].addr, 32'hFFFF_FFFF);
         rd_check(rows[i].addr, rows[i].mask);
         wr(rows[i].addr, 32'h0);
@@ -478,6 +479,15 @@ module tb_regs;
     wr(12'h044, 32'h2);
     rd_check(12'h044, 32'h2);
     wr(12'h044, 32'h8);
+    wr(12'h1E4, 32'h2);
+    wr(12'h1E4, 32'h3, 1'b1);
+    wr(12'h1E4, 32'hFFFF_FFFF, 1'b1);
+    rd_check(12'h1E4, 32'h2);
+    wr(12'h1E4, 32'h3, 1'b0, 4'b1110);
+    rd_check(12'h1E4, 32'h2);
+    wr(12'h1E4, 32'hFFFF_FFFD);
+    rd_check(12'h1E4, 32'h1);
+    wr(12'h1E4, 32'h0);
     wr(12'h1CC, 32'h0F0, 1'b1);
     wr(12'h1CC, 32'h108, 1'b1);
     wr(12'h1CC, 32'h0, 1'b1);
