@@ -196,7 +196,8 @@ once.
      - dumps the table in ``SWEEP_CTRL.table`` through the trace writer
    * - SWEEP_CANCEL
      - sweep busy
-     - stops the sweep after the record in flight
+     - ends the sweep after the record in flight, from any step of the
+       sweep, see Sweep
    * - TRACE_ERR_CLR
      - ``TRACE_STATUS.error`` set
      - clears the trace error, writing resumes as in Trace writer
@@ -1151,12 +1152,31 @@ Sweep
 A sweep writes one record for every valid entry of the selected table, in
 index order, then sets ``IRQ_STATUS.sweep_done``. The state sweep ends with
 the overflow ID (index 2047). Each directory record is followed by one record
-per chunk of its token chain, in chain order. The sweep reads through the
+per chunk of its token chain, in chain order. The chunk table has no sweep of
+its own, because a chunk record carries the index of its directory entry, so
+``SWEEP_CTRL.table`` cannot be set to 3. The sweep reads through the
 same read ports as TBL_READ, one entry at a time; a TBL_READ takes the next
 free port turn, so it waits for at most one sweep read. A sweep records live
-counts while ARMED and exact ones after DISARMED. SWEEP_CANCEL ends it after
-the record in flight and sets ``SWEEP_STATUS.cancelled``; a cancelled sweep
-also sets ``SWEEP_STATUS.done`` and ``IRQ_STATUS.sweep_done``.
+counts while ARMED and exact ones after DISARMED.
+
+SWEEP_CANCEL ends a sweep in any of its steps and sets
+``SWEEP_STATUS.cancelled``. A cancelled sweep also sets ``SWEEP_STATUS.done``
+and ``IRQ_STATUS.sweep_done``. The cancel reaches the sweep at the edge after
+the one that completes the CMD write, which we call C here. What it waits
+for depends on the step the sweep is in at C:
+
+- A record offered to the trace writer is the record in flight. It is
+  written, and no record follows it. The sweep ends at the edge after the
+  writer takes it, so it waits while the writer takes no record (held back
+  or disabled).
+- A table read of the sweep that has its port is completed, and its entry is
+  not written. The sweep ends at the edge after the read completes, which is
+  within 8 cycles as in Table access.
+- Otherwise, including a sweep waiting for a port that a TBL_READ holds, the
+  sweep ends by the edge after C and writes no further record.
+
+``SWEEP_STATUS.busy`` reads 0 in every access phase after the edge at which
+the sweep ends.
 
 .. list-table::
    :header-rows: 1
@@ -1451,7 +1471,8 @@ cycle before the access phase. The APB completer has no wait states:
      - SWEEP_CTRL
      - RW
      - 0
-     - 1:0 table
+     - 1:0 table (0 state, 1 transition, 2 directory with its chunks). The
+       value 3 is illegal.
    * - 0x1E8
      - SWEEP_STATUS
      - RO
