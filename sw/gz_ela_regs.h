@@ -228,7 +228,8 @@
 #define GZ_ELA_TRIG_ENABLE_MASK             0x0000003Fu
 #define GZ_ELA_EVT_ENABLE_MASK              0x000000FFu
 
-/* TBL_CTRL and SWEEP_CTRL table codes */
+/* TBL_CTRL and SWEEP_CTRL table codes. SWEEP_CTRL refuses GZ_ELA_TABLE_CHUNK
+   with PSLVERR, because the directory sweep writes the chunks. */
 #define GZ_ELA_TBL_CTRL_TABLE_SHIFT         0u
 #define GZ_ELA_TBL_CTRL_TABLE_MASK          0x00000003u
 #define GZ_ELA_SWEEP_CTRL_TABLE_SHIFT       0u
