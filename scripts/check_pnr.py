@@ -8,7 +8,8 @@ REQUIRED_CORNERS = ("WC", "BC")
 FLOORPLAN_KEYS = ("die_area_um2", "core_area_um2", "cell_area_um2", "macro_area_um2",
                   "utilization_percent", "cells", "macros", "physical_cells")
 ROUTING_KEYS = ("signal_nets", "unrouted_nets", "design_is_routed")
-TIMING_KEYS = ("setup_worst_slack_ps", "setup_tns_ps", "hold_worst_slack_ps", "hold_tns_ps")
+TIMING_KEYS = ("setup_worst_slack_ps", "setup_tns_ps", "hold_worst_slack_ps", "hold_tns_ps",
+               "input_hold_worst_slack_ps")
 
 
 class CheckError(Exception):
@@ -246,13 +247,17 @@ def main():
     for corner in REQUIRED_CORNERS:
         setup = timing[(corner, "setup_worst_slack_ps")]
         hold = timing[(corner, "hold_worst_slack_ps")]
+        input_hold = timing[(corner, "input_hold_worst_slack_ps")]
         print(f"corner {corner}: setup WNS {min(setup, 0.0):.2f} ps (worst slack {setup:.2f} ps), "
               f"setup TNS {timing[(corner, 'setup_tns_ps')]:.2f} ps, "
-              f"hold WNS {min(hold, 0.0):.2f} ps (worst slack {hold:.2f} ps)")
+              f"hold WNS {min(hold, 0.0):.2f} ps (worst slack {hold:.2f} ps), "
+              f"input hold worst slack {input_hold:.2f} ps")
         if setup < 0:
             misses.append(f"setup slack {setup:.2f} ps at corner {corner}")
         if hold < 0:
             misses.append(f"hold slack {hold:.2f} ps at corner {corner}")
+        if input_hold < 0:
+            misses.append(f"input hold slack {input_hold:.2f} ps at corner {corner}")
     print(f"signal nets         {routing['signal_nets']:.0f}, unrouted {routing['unrouted_nets']:.0f}")
     print(f"router DRC          {drc}")
     print(f"ports               {len(ports)} (clock {' '.join(sorted(clocks))}), "

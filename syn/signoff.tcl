@@ -74,6 +74,23 @@ puts $report "unrouted_nets $open"
 puts $report "design_is_routed [design_is_routed]"
 
 # TIMING
+# The worst hold path from an input port is reported apart, because the
+# virtual clock launches input hold earlier than the other port checks.
+proc input_hold_slack { corner } {
+  set worst ""
+  foreach end [find_timing_paths -from [all_inputs -no_clocks] -path_delay min \
+                 -corner $corner -group_path_count 1] {
+    set slack [get_property $end slack]
+    if { $worst eq "" || $slack < $worst } {
+      set worst $slack
+    }
+  }
+  if { $worst eq "" } {
+    return none
+  }
+  format %.2f $worst
+}
+
 # The reset pins are timed here whatever an earlier step set.
 set ::sta_recovery_removal_checks_enabled 1
 puts $report "\[timing\]"
@@ -85,6 +102,7 @@ foreach corner $::env(CORNERS) {
   puts $report [format "%s hold_worst_slack_ps %.2f" $corner [worst_slack -min -corner $corner]]
   puts $report [format "%s hold_tns_ps %.2f" $corner \
     [total_negative_slack -min -corner $corner]]
+  puts $report "$corner input_hold_worst_slack_ps [input_hold_slack $corner]"
 }
 puts $report "\[end\]"
 close $report
@@ -99,4 +117,6 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -corner $corner -group_path_count 3 \
       -fields {slew cap fanout} >> $paths
   }
+  report_checks -from [all_inputs -no_clocks] -path_delay min -corner $corner \
+    -group_path_count 3 -fields {slew cap fanout} >> $paths
 }
