@@ -11,21 +11,31 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # The ports are therefore timed against a virtual clock of the same period
 # whose source latency is the insertion delay of the block's own tree, 360 ps
 # at the slow corner (341 to 371 ps by the clock tree report of the first
-# layout). The layout with this figure built its tree at 356 to 363 ps. Once
-# routed, the rising edge reached the sinks at 296 to 341 ps and 287 to 320 ps
-# in these two layouts, the macros the earliest. The latency is given as source
-# latency because a virtual clock has no network of its own. Until the tree is
-# built the same figure stands in as the ideal latency of clk.
+# layout). The latency is given as source latency because a virtual clock has
+# no network of its own. Until the tree is built the same figure stands in as
+# the ideal latency of clk.
 set insertion_delay 360
 create_clock -name clk_virtual -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
 set_clock_latency $insertion_delay [get_clocks clk]
 
-# The one latency serves both corners, while the tree inserts only about
-# 160 to 200 ps at the fast corner, so the outputs need hold buffers there.
-# In the first layout routing left prdata_o 0.2 ps of hold slack at the fast
-# corner. The outputs therefore carry a hold margin of 40 ps for the repair,
-# which the layout drops after global routing, as for the monitors.
+# At the fast corner the tree inserts far less, and a sending register in the
+# chip is clocked as early as the block's own. The early latency of the virtual
+# clock is therefore a fast-corner figure, 130 ps, below the routed tree's
+# earliest sink at BC (139.8 ps by report_clock_latency on the routed layout).
+# It launches input hold and is also the capture edge of output setup, while
+# input setup and output hold keep 360 ps. The constraints serve both corners,
+# so at WC these two checks are pessimistic by the difference, and inputs draw
+# hold buffers there. Hold from an input straight to an output carries the
+# same pessimism at both corners.
+set insertion_delay_fast 130
+set_clock_latency -source -min -early $insertion_delay_fast [get_clocks clk_virtual]
+
+# The outputs need hold buffers at the fast corner, where the tree inserts
+# less than the virtual clock's latency. In the first layout routing left
+# prdata_o 0.2 ps of hold slack at BC. The outputs therefore carry a hold
+# margin of 40 ps for the repair, which the layout drops after global routing,
+# as for the monitors.
 set_clock_uncertainty -hold 40 -from [get_clocks clk] -to [get_clocks clk_virtual]
 
 # PORT BUDGETS
