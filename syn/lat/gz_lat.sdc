@@ -20,11 +20,23 @@ create_clock -name clk_virtual -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
 set_clock_latency $insertion_delay [get_clocks clk]
 
-# The one latency serves both corners, while the tree inserts only about
-# 190 to 270 ps at the fast corner, so the outputs need hold buffers there,
-# and routing took 5 to 26 ps of the hold slack that the repair left them.
-# The outputs therefore carry a hold margin of 40 ps for the repair, which the
-# layout drops after global routing, as for gz_ela.
+# At the fast corner the tree inserts far less, and a sending register in the
+# chip is clocked as early as the block's own. The early latency of the virtual
+# clock is therefore a fast-corner figure, 190 ps, the lower end of the tree at
+# BC (190 to 270 ps in the layouts of release 1.0). It launches input hold and
+# is also the capture edge of output setup, while input setup and output hold
+# keep 460 ps. The constraints serve both corners, so at WC these two checks
+# are pessimistic by the difference, and inputs draw hold buffers there. Hold
+# from an input straight to an output carries the same pessimism at both
+# corners.
+set insertion_delay_fast 190
+set_clock_latency -source -min -early $insertion_delay_fast [get_clocks clk_virtual]
+
+# The outputs need hold buffers at the fast corner, where the tree inserts
+# less than the virtual clock's latency, and routing took 5 to 26 ps of the
+# hold slack that the repair left them. The outputs therefore carry a hold
+# margin of 40 ps for the repair, which the layout drops after global routing,
+# as for gz_ela.
 set_clock_uncertainty -hold 40 -from [get_clocks clk] -to [get_clocks clk_virtual]
 
 # PORT BUDGETS
