@@ -21,13 +21,27 @@ create_clock -name clk_virtual -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
 set_clock_latency $insertion_delay [get_clocks clk]
 
-# The one latency serves both corners, while the tree inserts only about
-# 250 ps at the fast corner, so the outputs need hold buffers there. Their
-# hold is repaired before detailed routing, and in four layouts the worst
-# output then lost 32 to 82 ps of hold slack at the fast corner once routed,
-# partly because the routed tree is faster than its estimate. The outputs
-# therefore carry a hold margin of 120 ps for hold repair. The layout drops it
-# after global routing, so that sign-off times the routed outputs without it.
+# At the fast corner the tree inserts far less, and a sending register in the
+# chip is clocked as early as the block's own. The early latency of the virtual
+# clock is therefore a fast-corner figure, 180 ps. The tree inserts about
+# 250 ps at BC, but its earliest sink there has not been read from a routed
+# layout, and the funnel's routed tree starts at 0.39 of its slow-corner
+# latency, which would give 195 ps here. The early latency launches input hold
+# and is also the capture edge of output setup, while input setup and output
+# hold keep 500 ps. The constraints serve both corners, so at WC these two
+# checks are pessimistic by the difference, and inputs draw hold buffers
+# there. Hold from an input straight to an output carries the same pessimism
+# at both corners.
+set insertion_delay_fast 180
+set_clock_latency -source -min -early $insertion_delay_fast [get_clocks clk_virtual]
+
+# The outputs need hold buffers at the fast corner, where the tree inserts
+# less than the virtual clock's latency. Their hold is repaired before
+# detailed routing, and in four layouts the worst output then lost 32 to 82 ps
+# of hold slack at the fast corner once routed, partly because the routed tree
+# is faster than its estimate. The outputs therefore carry a hold margin of
+# 120 ps for hold repair. The layout drops it after global routing, so that
+# sign-off times the routed outputs without it.
 set_clock_uncertainty -hold 120 -from [get_clocks clk] -to [get_clocks clk_virtual]
 
 # PORT BUDGETS
