@@ -20,10 +20,11 @@ GZ_MACROS = \
   fakeram_256x64 \
   fakeram7_2048x39
 
-# PLACEMENT SEED
-# With the default seed the first detailed route left one M5 spacing
-# violation between two 8-pin nets, and the second pass found no way around
-# it in over 40 minutes. Seed 11 places the block so that it routes clean.
+# ROUTER SEED
+# OR_SEED seeds the detailed router alone, and placement takes nothing from
+# it. The default seed left one M5 spacing violation between two 8-pin nets
+# that the second pass did not clear in over 40 minutes. Seed 11 routed
+# clean.
 export OR_SEED = 11
 
 include $(GZ_ROOT)/syn/flow.mk
