@@ -672,6 +672,7 @@ package gz_env_pkg;
       expected = model.exp_trace_status();
       model.trace_status_reads++;
       if (mask[4]) model.trace_full_compared++;
+      if (vif.s_pslverr === 1'b0) model.note_trace_status(vif.s_prdata);
       if (vif.s_pslverr !== 1'b0 || ((vif.s_prdata ^ expected) & mask) != '0)
         gz_errors::report($sformatf(
                           "TRACE_STATUS 0x%08h, expected 0x%08h on bits 0x%08h (pslverr %b)",

@@ -784,6 +784,12 @@ package gz_model_pkg;
     bit [31:0] holding;
     bit [63:0] timestamp_read;
     bit evt_data_valid;
+    bit evt_valid_known;  // cleared by a refused EVT_POP on a FIFO the model cannot see
+    bit [127:0] evt_data;  // EVT_DATA0 to EVT_DATA3
+    bit evt_data_known;
+    int evt_pops_unchecked;  // accepted pops whose record the scoreboard has not compared
+    bit evt_empty_seen;  // TRACE_STATUS.idle read with the writer enabled and DISARMED or HALTED
+    bit pop_empty_known;  // ERROR.pop_empty is decided although the FIFO level is not
     bit timing_drops_allowed;
 
     // active configuration
@@ -846,6 +852,7 @@ package gz_model_pkg;
     longint trace_clr_edge;
     longint trace_rdptr_edge;
     longint trace_enable_edge;
+    longint trace_start_edge;  // the last start-over of the buffer
     int trace_status_reads;
     int trace_full_compared;
 
@@ -940,6 +947,12 @@ package gz_model_pkg;
       holding = '0;
       timestamp_read = '0;
       evt_data_valid = 1'b0;
+      evt_valid_known = 1'b1;
+      evt_data = '0;
+      evt_data_known = 1'b1;
+      evt_pops_unchecked = 0;
+      evt_empty_seen = 1'b0;
+      pop_empty_known = 1'b1;
       timing_drops_allowed = 1'b0;
       copy_shadow();
 
@@ -961,6 +974,7 @@ package gz_model_pkg;
       trace_clr_edge = -100;
       trace_rdptr_edge = -100;
       trace_enable_edge = -100;
+      trace_start_edge = -100;
       trace_bursts.delete();
       trace_wrptr_known = 1'b1;
       wrptr_hist.reset(0);
@@ -1007,6 +1021,7 @@ package gz_model_pkg;
       exp_matcher_events.delete();
       evt_level = 0;
       evt_level_known = 1'b1;
+      evt_pops_unchecked = 0;
       pairs = 0;
       foreach (exits[i]) begin
         exits[i] = 0;
@@ -1245,6 +1260,7 @@ package gz_model_pkg;
         return;
       end
       exp_events.push_back(record);
+      evt_empty_seen = 1'b0;
       if (trace_ctrl[0]) evt_level_known = 1'b0;
       else evt_level++;
     endfunction
@@ -1312,6 +1328,7 @@ package gz_model_pkg;
       end
       record[63:0] = timestamp;
       exp_matcher_events.push_back(record);
+      evt_empty_seen = 1'b0;
       if (trace_ctrl[0]) evt_level_known = 1'b0;
       else evt_level++;
     endfunction
@@ -1396,7 +1413,16 @@ package gz_model_pkg;
     function void start_over();
       trace_bursts.delete();
       trace_wrptr_known = 1'b1;
+      trace_start_edge = longint'(edge_count);
       wrptr_hist.set(0, longint'(edge_count), WmarkEdges);
+    endfunction
+
+    // A TRACE_STATUS read. Idle with the writer enabled means an empty event FIFO, which
+    // stays empty while no sample is taken.
+    function void note_trace_status(bit [31:0] value);
+      if (value[0] && trace_ctrl[0] && run_state inside {StDisarmed, StHalted} &&
+          state_before inside {StDisarmed, StHalted})
+        evt_empty_seen = 1'b1;
     endfunction
 
     function bit trace_quiet(longint since, int edges);
@@ -1442,7 +1468,9 @@ package gz_model_pkg;
     // Whether the unread bytes reach TRACE_WMARK with the writer enabled for memory: 0 or 1
     // when every value that the pointers, the mark and the enable held in the last
     // WmarkEdges edges agree, else -1. A mark of zero is left open, because the unread
-    // bytes are at it from the enable on and never cross it.
+    // bytes are at it from the enable on and never cross it. A memory enable is not judged
+    // until the start-over, which counts as below the mark, and the edges just after the
+    // start-over keep that as a candidate.
     function int wmark_condition();
       longint at_edge;
       bit [31:0] mems[$];
@@ -1460,7 +1488,12 @@ package gz_model_pkg;
           low++;
           continue;
         end
-        if (!trace_wrptr_known || trace_restart_pending) return -1;
+        if (trace_restart_pending) begin
+          low++;
+          continue;
+        end
+        if (!trace_quiet(trace_start_edge, WmarkEdges)) low++;
+        if (!trace_wrptr_known) return -1;
         if (!candidates(wrptr_hist, at_edge, wrptrs) || !candidates(rdptr_hist, at_edge, rdptrs) ||
             !candidates(wmark_hist, at_edge, marks))
           return -1;
@@ -1550,6 +1583,7 @@ package gz_model_pkg;
         RegCompCfg: return merged[3:0] < 2 || merged[3:0] > 8;
         RegTraceSize: return merged[3:0] != 0 || merged < 256 || trace_buffer_locked();
         RegTraceBaseLo, RegTraceBaseHi: return trace_buffer_locked();
+        RegSweepCtrl: return merged[1:0] == 2'(TableChunk);  // chunks go with the directory
         default: return 1'b0;
       endcase
     endfunction
@@ -1578,7 +1612,10 @@ package gz_model_pkg;
           if (set_bits[IrqTraceWmark]) wmark_clear = 1'b1;
         end
         RegIrqEnable: irq_enable = merged & 32'h001F_FFFF;
-        RegError: error_bits &= ~set_bits;
+        RegError: begin
+          error_bits &= ~set_bits;
+          if (set_bits[1]) pop_empty_known = 1'b1;
+        end
         RegLaneSelLo: lane_sel_lo = merged & 32'h1F1F1F1F;
         RegLaneSelHi: lane_sel_hi = merged & 32'h1F1F1F1F;
         RegVecMaskLo: vec_mask[31:0] = merged;
@@ -1614,6 +1651,7 @@ package gz_model_pkg;
             trace_restart_pending = trace_outstanding != 0 || trace_aw_waiting;
             trace_issue_known = !trace_restart_pending;
             trace_issue_end = '0;
+            wrptr_hist.reset(0);
             if (!trace_restart_pending) start_over();
           end
           if (merged[0]) begin
@@ -1659,17 +1697,14 @@ package gz_model_pkg;
         allowed = (state_before == StDisarmed || state_before == StHalted) && !tbl_busy &&
             !sweep_busy;
         CmdTblRead: allowed = !tbl_busy;
-        CmdEvtPop: allowed = !trace_ctrl[0] && !(evt_level_known && evt_level == 0);
+        CmdEvtPop: allowed = !trace_ctrl[0] && !fifo_known_empty();
         CmdSweepStart: allowed = state_before != StDraining && !sweep_busy && trace_ctrl[0];
         CmdSweepCancel: allowed = sweep_busy;
         CmdTraceErrClr: allowed = trace_error || trace_err;
         default: allowed = 1'b0;
       endcase
       if (!allowed) begin
-        if (cmd == CmdEvtPop && !trace_ctrl[0]) begin
-          error_bits[1]  = 1'b1;
-          evt_data_valid = 1'b0;
-        end
+        if (cmd == CmdEvtPop) refuse_pop();
         refuse();
         return;
       end
@@ -1709,7 +1744,13 @@ package gz_model_pkg;
         end
         CmdEvtPop: begin
           if (evt_level_known) evt_level--;
+          else if (!error_bits[1]) pop_empty_known = 1'b0;
           evt_data_valid = 1'b1;
+          evt_valid_known = 1'b1;
+          evt_data_known = evt_level_known && exp_matcher_events.size() == 0 &&
+              txn.late_waiting.size() == 0 && evt_pops_unchecked < exp_events.size();
+          if (evt_data_known) evt_data = exp_events[evt_pops_unchecked];
+          evt_pops_unchecked++;
         end
         CmdTraceErrClr: begin
           trace_error = 1'b0;
@@ -1723,6 +1764,24 @@ package gz_model_pkg;
     function void refuse();
       error_bits[0] = 1'b1;
       irq_status[IrqCmdErr] = 1'b1;
+    endfunction
+
+    function bit fifo_known_empty();
+      return (evt_level_known && evt_level == 0) || evt_empty_seen;
+    endfunction
+
+    // A refused EVT_POP on an empty FIFO clears EVT_STATUS.valid and sets ERROR.pop_empty,
+    // with the writer enabled or not. EVT_DATA keeps its record.
+    function void refuse_pop();
+      if (fifo_known_empty()) begin
+        error_bits[1] = 1'b1;
+        evt_data_valid = 1'b0;
+        evt_valid_known = 1'b1;
+      end else begin
+        // the writer is enabled and may have emptied the FIFO
+        evt_valid_known = 1'b0;
+        if (!error_bits[1]) pop_empty_known = 1'b0;
+      end
     endfunction
 
     function void finish_table_request(int code);
@@ -2026,6 +2085,8 @@ package gz_model_pkg;
         RegPreCountLo: return pre_count[31:0];
         RegPreCountHi: return 32'(pre_count[47:32]);
         RegEvtStatus: return {17'b0, evt_level_known ? 7'(evt_level) : 7'b0, 7'b0, evt_data_valid};
+        RegEvtData0, RegEvtData0 + 12'h4, RegEvtData0 + 12'h8, RegEvtData0 + 12'hC:
+        return evt_data[32*((int'(a)-int'(RegEvtData0))/4)+:32];
         RegSamplesLo: return samples[31:0];
         RegSamplesHi: return samples[63:32];
         RegUnarmedLo: return unarmed[31:0];
@@ -2076,10 +2137,13 @@ package gz_model_pkg;
         RegStatus:
         return (evt_level_known ? 32'h007F_0000 : '0) | 32'h0000_000F |
             (txn_half_modelled() ? 32'h0000_0210 : '0);
-        RegEvtStatus: return evt_level_known ? 32'h0000_7F01 : 32'h0000_0001;
+        RegEvtStatus:
+        return (evt_level_known ? 32'h0000_7F00 : '0) | (evt_valid_known ? 32'h1 : '0);
+        RegEvtData0, RegEvtData0 + 12'h4, RegEvtData0 + 12'h8, RegEvtData0 + 12'hC:
+        return evt_data_known ? '1 : '0;
         RegTimestampLo, RegTimestampHi: return reads_tracked ? '1 : '0;
         RegTblStatus: return 32'h37;
-        RegError: return evt_level_known ? 32'h3 : 32'h1;
+        RegError: return (evt_level_known || pop_empty_known) ? 32'h3 : 32'h1;
         // trace_wmark is compared by the monitor, on every read
         RegIrqStatus: return 32'h0001_7B1F | (txn_half_modelled() ? 32'h0000_04E0 : '0);
         RegTxnUsed, RegPoolFree: return txn_half_modelled() ? '1 : '0;
@@ -2188,6 +2252,7 @@ package gz_model_pkg;
       bit matcher_record;
       string seen_text;
       events_checked++;
+      if (model.evt_pops_unchecked > 0) model.evt_pops_unchecked--;
       seen_text = record_text(dut_record);
       matcher_record = (dut_record[121:116] == '0) && (dut_record[123:122] != '0);
       if (matcher_record) begin
