@@ -316,3 +316,140 @@ class gz_test_apb extends gz_test;
     if (table_id == TableTrans && !expected) sb.check_trans_entry(index, data);
   endtask
 endclass
+
+// APB IN RESET
+// Transfers driven while rst_ni is low never see pready_o or pslverr_o and change nothing.
+// pslverr_o is sampled at every edge of the reset, and a transfer in the first cycle after
+// the end of reset completes with the response of its register.
+class gz_test_reset_apb extends gz_test;
+  localparam int AccessCycles = 3;
+  localparam bit [11:0] Unmapped = 12'hFFC;
+
+  int sampled;  // edges at which pslverr_o was sampled in reset
+  int pslverr_high;
+  bit watching;
+
+  function new(virtual gz_bus_if vif);
+    super.new("reset_apb", vif, 100_000);
+  endfunction
+
+  task watch_reset();
+    while (watching) begin
+      env.apb.sample_point();
+      if (vif.s_rst_n !== 1'b0) continue;
+      sampled++;
+      if (vif.s_pslverr !== 1'b0) begin
+        pslverr_high++;
+        if (pslverr_high <= 4)
+          error($sformatf("pslverr_o %b in reset at edge %0d (psel %b penable %b pwrite %b paddr 0x%03h)",
+                          vif.s_pslverr, vif.edges, vif.s_psel, vif.s_penable, vif.s_pwrite,
+                          vif.s_paddr));
+      end
+    end
+  endtask
+
+  // Setup phase, then the access phase held for AccessCycles cycles, all in reset
+  task transfer_in_reset(bit write, bit [11:0] addr, bit [31:0] data);
+    env.apb.drive_point();
+    vif.psel = 1'b1;
+    vif.penable = 1'b0;
+    vif.pwrite = write;
+    vif.paddr = addr;
+    vif.pwdata = write ? data : 32'($urandom());
+    vif.pstrb = write ? 4'hF : 4'h0;
+    env.apb.drive_point();
+    vif.penable = 1'b1;
+    repeat (AccessCycles) begin
+      env.apb.sample_point();
+      if (vif.s_pready !== 1'b0)
+        error($sformatf("pready_o %b in reset, %s 0x%03h", vif.s_pready,
+                        write ? "write" : "read", addr));
+    end
+    #1;
+    env.apb.init();
+  endtask
+
+  task expect_value(bit [11:0] addr, bit [31:0] expected, string what);
+    bit [31:0] data;
+    read(addr, data);
+    sb.check_reg(addr, data);
+    if (data != expected)
+      error($sformatf("%s: 0x%03h reads 0x%08h, expected 0x%08h", what, addr, data, expected));
+  endtask
+
+  task expect_slverr(bit write, bit [11:0] addr, bit [31:0] data, bit expected, string what);
+    bit [31:0] rdata;
+    bit slverr;
+    int waits;
+    env.apb.transfer(write, addr, data, 4'hF, rdata, slverr, waits);
+    if (slverr !== expected)
+      error($sformatf("%s: %s 0x%03h, pslverr %b, expected %b", what, write ? "write" : "read",
+                      addr, slverr, expected));
+  endtask
+
+  virtual task body();
+    gz_stim_random fresh;
+    bit [31:0] data;
+    bit slverr;
+    int waits;
+    longint release_edge;
+    longint done_edge;
+
+    // values that differ from the reset values
+    write(RegIrqEnable, 32'h0000_0F0F);
+    write(RegCompCfg, 32'd3);
+    write(RegTraceWmark, 32'h40);
+
+    // transfers with rst_ni low, one of them a legal write
+    env.bus.enable = 1'b0;
+    env.apb.drive_point();
+    vif.rst_n = 1'b0;
+    env.axi.reset();
+    watching = 1'b1;
+    fork
+      watch_reset();
+    join_none
+    cycles(2);
+    transfer_in_reset(1'b0, Unmapped, '0);
+    transfer_in_reset(1'b1, Unmapped, 32'h1234_5678);
+    transfer_in_reset(1'b1, RegId, 32'd5);
+    transfer_in_reset(1'b1, RegCompCfg, 32'd0);
+    transfer_in_reset(1'b1, RegIrqEnable, 32'h0012_3456);
+    cycles(2);
+
+    // release, then a write in the first cycle after the end of reset
+    vif.rst_n = 1'b1;
+    release_edge = vif.edges;  // rst_ni is sampled high from edge release_edge + 1
+    env.apb.transfer(1'b1, RegTraceWmark, 32'h100, 4'hF, data, slverr, waits);
+    done_edge = vif.edges;
+    watching = 1'b0;
+    if (done_edge != release_edge + 3)
+      error($sformatf(
+            "APB write after reset completed at edge %0d, first cycle after the end of reset ends at edge %0d",
+            done_edge, release_edge + 3));
+    if (slverr) error("APB write of TRACE_WMARK after reset: pslverr");
+    env.bus.enable = 1'b1;
+
+    // errors complete with pslverr once out of reset; nothing written in reset stuck
+    expect_slverr(1'b0, Unmapped, '0, 1'b1, "after reset");
+    expect_slverr(1'b1, RegId, 32'd5, 1'b1, "after reset");
+    expect_slverr(1'b1, RegCompCfg, 32'd0, 1'b1, "after reset");
+    expect_value(RegId, 32'h475A_4C41, "after reset");
+    expect_value(RegCompCfg, 32'd8, "reset value, not the write in reset");
+    expect_value(RegIrqEnable, 32'd0, "reset value, not the write in reset");
+    expect_value(RegTraceWmark, 32'h100, "written in the first cycle after reset");
+    if (sampled < 5 * (AccessCycles + 1))
+      error($sformatf("pslverr_o sampled at only %0d edges in reset", sampled));
+    $display("pslverr_o sampled at %0d edges in reset, high at %0d", sampled, pslverr_high);
+
+    // the block works as before
+    configure();
+    arm();
+    fresh = new();
+    push_stim(fresh, 50);
+    run_samples();
+    disarm();
+    pop_events();
+    check_counters();
+  endtask
+endclass

@@ -1368,3 +1368,219 @@ class gz_test_sweep_dir extends gz_test_trace_base;
     finish_trace();
   endtask
 endclass
+
+// SWEEP_CTRL AND SWEEP_CANCEL
+// SWEEP_CTRL refuses the chunk table, so a sweep started after such a write sweeps the
+// table it held. SWEEP_CANCEL then ends sweeps in the access after SWEEP_START, while
+// entries are skipped, inside a chunk chain, with the writer unable to issue a burst, and
+// beside table reads. Each cancelled sweep is an exact prefix, and full sweeps and CLEAR
+// follow.
+class gz_test_sweep_table extends gz_test_sweep_dir;
+  localparam int CancelBound = 200;  // cycles from the cancel, or the writer's release, to idle
+  localparam int IdleLimit = 4000;
+
+  function new(virtual gz_bus_if vif);
+    longint max_cycles;
+    super.new(vif);
+    name = "sweep_table";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) env.watchdog.max_cycles = 1_000_000;
+  endfunction
+
+  // One SWEEP_CTRL write: pslverr for table 3 (the chunk table), and the old value kept
+  task sweep_ctrl(bit [31:0] data, bit [3:0] strb);
+    bit [31:0] old_value;
+    bit [31:0] merged;
+    bit [31:0] value;
+    bit slverr;
+    bit illegal;
+    read(RegSweepCtrl, old_value);
+    merged = old_value;
+    for (int i = 0; i < 4; i++) if (strb[i]) merged[8*i+:8] = data[8*i+:8];
+    merged &= 32'h3;
+    illegal = merged == 32'(TableChunk);
+    env.apb.write(RegSweepCtrl, data, strb, slverr);
+    if (slverr !== illegal)
+      error($sformatf("SWEEP_CTRL write 0x%08h strobes %b: pslverr %b, expected %b", data, strb,
+                      slverr, illegal));
+    read(RegSweepCtrl, value);
+    sb.check_reg(RegSweepCtrl, value);
+    if (value != (illegal ? old_value : merged))
+      error($sformatf("SWEEP_CTRL reads 0x%08h after writing 0x%08h strobes %b over 0x%08h",
+                      value, data, strb, old_value));
+  endtask
+
+  function void compare_table(int table_id, bit [127:0] seen[$], bit prefix, string what);
+    if (table_id == TableDir) begin
+      compare_dir(seen, prefix, what);
+      check_chains(seen, prefix, what);
+    end else begin
+      tracer.compare_sweep(table_id, seen, prefix, what);
+    end
+  endfunction
+
+  function int full_records(int table_id);
+    bit [127:0] expected[$];
+    if (table_id == TableDir) model.exp_sweep(TableDir, expected);
+    else tracer.exp_sweep(table_id, expected);
+    return expected.size();
+  endfunction
+
+  // SWEEP_START straight after a refused write of table 3
+  task sweep_after_refused(int table_id);
+    string what;
+    bit [31:0] status;
+    int taken_cycles;
+    what = $sformatf("sweep of table %0d after SWEEP_CTRL = 3", table_id);
+    sweep_ctrl(32'(table_id), 4'hF);
+    sweep_ctrl(32'(TableChunk), 4'hF);
+    stream.delete();
+    command(CmdSweepStart);
+    model.note_busy(model.tbl_busy, 1'b1, model.trace_error);
+    wait_sweep(taken_cycles, status);
+    if (!status[SweepDone] || status[SweepCancelled])
+      error($sformatf("%s: SWEEP_STATUS 0x%08h, expected done and not cancelled", what, status));
+    wait_trace_idle();
+    compare_table(table_id, stream, 1'b0, what);
+    figure($sformatf("%s: %0d records in %0d cycles", what, stream.size(), taken_cycles));
+  endtask
+
+  task wait_cancelled(longint from_edge, string what);
+    bit [31:0] status;
+    longint waited;
+    forever begin
+      read(RegSweepStatus, status);
+      if (!status[SweepBusy]) break;
+      if (vif.edges - from_edge > IdleLimit) begin
+        error($sformatf("%s: SWEEP_STATUS 0x%08h still busy %0d cycles after SWEEP_CANCEL", what,
+                        status, IdleLimit));
+        break;
+      end
+    end
+    model.note_busy(model.tbl_busy, 1'b0, model.trace_error);
+    waited = vif.edges - from_edge;
+    if (waited > CancelBound)
+      error($sformatf("%s: sweep busy for %0d cycles after SWEEP_CANCEL", what, waited));
+    if (!status[SweepDone] || !status[SweepCancelled])
+      error($sformatf("%s: SWEEP_STATUS 0x%08h, expected done and cancelled", what, status));
+    figure($sformatf("%s: idle %0d cycles after the cancel", what, waited));
+  endtask
+
+  // A chunk record that is not the last of its chain
+  task wait_inside_chain(int landed_before, string what);
+    int waited;
+    waited = 0;
+    forever begin
+      if (tracer.landings.size() > landed_before) begin
+        bit [127:0] r;
+        r = tracer.landings[tracer.landings.size()-1].record;
+        if (r[127:124] == 4'(TypeChunk) && r[100:90] != r[111:101]) break;
+      end
+      cycles(1);
+      if (++waited > 20_000) begin
+        error($sformatf("%s: no chunk record inside a chain landed", what));
+        break;
+      end
+    end
+  endtask
+
+  task cancel_case(int table_id, string point);
+    string what;
+    bit [31:0] irq;
+    bit [31:0] data[8];
+    bit [31:0] status;
+    longint from_edge;
+    int landed_before;
+    int full;
+
+    what = $sformatf("cancel of table %0d sweep %s", table_id, point);
+    write(RegIrqStatus, 32'd1 << IrqSweepDone);
+    write(RegSweepCtrl, 32'(table_id));
+    stream.delete();
+    landed_before = tracer.landings.size();
+    full = full_records(table_id);
+    if (point == "blocked") axi.aw_accept_limit = axi.bursts.size();
+    command(CmdSweepStart);
+    model.note_busy(model.tbl_busy, 1'b1, model.trace_error);
+    case (point)
+      "start": ;
+      "skip": cycles($urandom_range(400, 50));
+      "chain": wait_inside_chain(landed_before, what);
+      "blocked": cycles(300);
+      default: begin
+        table_read(TableState, $urandom_range(DictEntries - 1), data, status);
+        table_read(TableTrans, $urandom_range(TransEntries - 1), data, status);
+      end
+    endcase
+    from_edge = vif.edges;
+    command(CmdSweepCancel);
+    if (point == "reads")
+      repeat (4) table_read(TableState, $urandom_range(DictEntries - 1), data, status);
+    if (point == "blocked") begin
+      cycles(100);
+      axi.aw_accept_limit = -1;
+      from_edge = vif.edges;
+    end
+    wait_cancelled(from_edge, what);
+    read(RegIrqStatus, irq);
+    if (!irq[IrqSweepDone]) error($sformatf("%s: IRQ_STATUS 0x%08h without sweep_done", what, irq));
+    wait_trace_idle();
+    compare_table(table_id, stream, 1'b1, what);
+    if (stream.size() >= full)
+      error($sformatf("%s: all %0d records written", what, full));
+    figure($sformatf("%s: %0d of %0d records", what, stream.size(), full));
+  endtask
+
+  virtual task body();
+    bit [31:0] drops;
+    int records;
+    int taken_cycles;
+
+    configure();
+    axi.aw_stall_pct = 10;
+    axi.w_stall_pct  = 10;
+    axi.b_delay_max  = 12;
+    enable_writer(48'h0000_7800_0340, 32'h8000);
+
+    // short transactions, and literal ones long enough for chains of several chunks
+    for (int i = 0; i < 12; i++) short_content(1, 3);
+    for (int i = 0; i < 4; i++) literal_content(2 + i, $urandom_range(60, 24), 2);
+    for (int d = 2; d <= 4; d++) block_content(10 + d, d, $urandom_range(6, 2), 2);
+    arm();
+    push_sym(UserIdleVec, 4);
+    push_contents(0, UserIdleVec);
+    run_with_reader();
+    disarm();
+    wait_trace_idle();
+    read_drops(drops);
+    account_events(stream, 0, drops, "store");
+
+    // SWEEP_CTRL values, then sweeps started after a refused write
+    sweep_ctrl(32'(TableDir), 4'hF);
+    sweep_ctrl(32'(TableChunk), 4'hF);
+    sweep_ctrl(32'(TableChunk), 4'b0001);
+    sweep_ctrl(32'hFFFF_FFFF, 4'hF);
+    sweep_ctrl(32'hFFFF_FFFD, 4'hF);
+    sweep_ctrl(32'h0000_0303, 4'b0010);
+    sweep_ctrl(32'h0000_0007, 4'b1110);
+    for (int table_id = 0; table_id < 3; table_id++) sweep_after_refused(table_id);
+
+    // SWEEP_CANCEL at every point of a sweep
+    for (int table_id = 0; table_id < 3; table_id++) cancel_case(table_id, "start");
+    cancel_case(TableTrans, "skip");
+    cancel_case(TableDir, "skip");
+    cancel_case(TableDir, "chain");
+    cancel_case(TableTrans, "blocked");
+    cancel_case(TableDir, "blocked");
+    cancel_case(TableState, "reads");
+
+    // full sweeps and CLEAR afterwards
+    sweep_exact(TableState, "state sweep after the cancels");
+    sweep_exact(TableTrans, "transition sweep after the cancels");
+    sweep_dir_exact("directory sweep after the cancels", records, taken_cycles);
+    write(RegError, 32'h3);
+    clear();
+    read_check(RegError);
+    read_check(RegTxnUsed);
+    finish_trace();
+  endtask
+endclass

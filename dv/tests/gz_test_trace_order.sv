@@ -921,3 +921,191 @@ class gz_test_trace_err_stop extends gz_test_trace_base;
     finish_trace();
   endtask
 endclass
+
+// MEMORY ENABLE WITH AN OLD BUFFER
+// "in_flight": the enable with bursts out whose responses come 60 cycles after their last
+// beat. TRACE_WRPTR reads zero from the enable and the old responses do not move it. The
+// old bursts, up to the first burst at offset zero after the enable, hold the records
+// taken before the enable (some wait for a free burst slot), the new buffer the rest.
+// "new_buffer": the enable on a smaller buffer with nothing in flight, after a run that
+// left the old write pointer above the new mark. Nothing is unread, so trace_wmark stays
+// clear until the new records reach the new mark.
+class gz_test_trace_restart extends gz_test_trace_base;
+  localparam int ResponseDelay = 60;
+  localparam int SettleCycles = 20;
+
+  string mode;
+  gz_stim_random fresh;
+  int enable_seq;  // bursts issued before the enable
+
+  function new(virtual gz_bus_if vif, string test_name, string mode_name);
+    super.new(test_name, vif, 400_000);
+    mode = mode_name;
+    fresh = new();
+  endfunction
+
+  // Bursts of the old buffer: every one before the first burst at offset zero after the enable
+  function int old_bursts();
+    for (int seq = enable_seq; seq < axi.bursts.size(); seq++)
+      if (axi.bursts[seq].addr == buffer_base) return seq;
+    return axi.bursts.size();
+  endfunction
+
+  function bit old_outstanding();
+    for (int seq = 0; seq < old_bursts(); seq++) if (axi.bursts[seq].b_edge < 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Beats of the new bursts that have responded OKAY
+  function int new_beats_done();
+    int beats;
+    beats = 0;
+    for (int seq = old_bursts(); seq < axi.bursts.size(); seq++)
+      if (axi.bursts[seq].b_edge >= 0 && axi.bursts[seq].resp == RespOkay)
+        beats += axi.bursts[seq].beats;
+    return beats;
+  endfunction
+
+  // Records of the old buffer, from the bursts issued before the enable
+  function void old_records(ref bit [127:0] records[$]);
+    records.delete();
+    for (int seq = 0; seq < old_bursts(); seq++)
+      foreach (axi.bursts[seq].data[b]) records.push_back(axi.bursts[seq].data[b]);
+  endfunction
+
+  // The enable itself, software having zeroed TRACE_RDPTR
+  task memory_enable(bit [31:0] size);
+    write(RegTraceRdptr, 32'd0);
+    enable_seq = axi.bursts.size();
+    sw_rdptr = 0;
+    buffer_size = size;
+    write(RegTraceCtrl, 32'd1);
+  endtask
+
+  task enable_in_flight();
+    bit [31:0] wrptr;
+    int reads;
+    int after;
+
+    axi.b_delay_min = ResponseDelay;
+    axi.b_delay_max = ResponseDelay;
+    axi.reorder = 1'b0;
+    enable_writer(48'h0000_0002_0000, 32'h400);
+    arm();
+    push_stim(fresh, 60);
+    run_samples();
+    cycles(30);
+    write(RegTraceCtrl, 32'd0);
+    tracer.stop();
+    if (axi.outstanding() == 0) begin
+      error("no burst in flight at the enable: the case is not reached");
+      return;
+    end
+    figure($sformatf("%0d bursts in flight at the enable", axi.outstanding()));
+    memory_enable(32'h400);
+
+    // the new buffer is checked from its first burst on; the old one is never read
+    fork
+      begin
+        while (old_bursts() == axi.bursts.size()) cycles(1);
+        tracer.start_buffer(buffer_base, buffer_size, vif.edges);
+      end
+    join_none
+
+    // every second cycle, from the enable until the old bursts have responded and beyond
+    reads = 0;
+    after = 0;
+    while (after < 40) begin
+      read(RegTraceWrptr, wrptr);
+      reads++;
+      if (!old_outstanding()) after++;
+      if (old_outstanding() && wrptr != 0)
+        error($sformatf("TRACE_WRPTR 0x%0h after the enable with old bursts out, expected 0",
+                        wrptr));
+      else if (wrptr[3:0] != 0 || wrptr > 32'(16 * new_beats_done()))
+        error($sformatf("TRACE_WRPTR 0x%0h after the enable, new bursts have %0d records done",
+                        wrptr, new_beats_done()));
+      if (reads > 2000) begin
+        error("old bursts still out 2000 reads after the enable");
+        break;
+      end
+    end
+    figure($sformatf("TRACE_WRPTR read %0d times after the enable", reads));
+  endtask
+
+  task enable_new_buffer();
+    bit [31:0] wrptr;
+    bit [31:0] irq;
+
+    write(RegTraceWmark, 32'h800);
+    enable_writer(48'h0, 32'h1000);
+    arm();
+    push_stim(fresh, 100);
+    run_samples();
+    disarm();
+    wait_status_idle();
+    write(RegTraceCtrl, 32'd0);
+    tracer.stop();
+    wait_status_idle();
+    read(RegTraceWrptr, wrptr);
+    if (wrptr != 32'h640)
+      error($sformatf("TRACE_WRPTR 0x%0h after 100 records, expected 0x640", wrptr));
+    write(RegTraceRdptr, 32'd0);
+    write(RegIrqStatus, 32'h1F_FFFF);
+    write(RegTraceSize, 32'h800);
+    write(RegTraceWmark, 32'h400);
+    axi.buffer_size = 32'h800;
+    memory_enable(32'h800);
+    tracer.start_buffer(buffer_base, buffer_size, vif.edges);
+    cycles(SettleCycles);
+    read(RegTraceWrptr, wrptr);
+    if (wrptr != 0) error($sformatf("TRACE_WRPTR 0x%0h on the new buffer, expected 0", wrptr));
+    read(RegIrqStatus, irq);
+    if (irq[IrqTraceWmark])
+      error($sformatf("IRQ_STATUS 0x%08h has trace_wmark with nothing unread in the new buffer",
+                      irq));
+
+    // the new mark is reached by the new records alone
+    arm();
+    push_stim(fresh, 63);
+    run_samples();
+    cycles(200);
+    read(RegIrqStatus, irq);
+    if (irq[IrqTraceWmark])
+      error($sformatf("IRQ_STATUS 0x%08h has trace_wmark at 0x3F0 unread bytes", irq));
+    push_stim(fresh, 1);
+    run_samples();
+    cycles(200);
+    read(RegIrqStatus, irq);
+    if (!irq[IrqTraceWmark])
+      error($sformatf("IRQ_STATUS 0x%08h without trace_wmark at 0x400 unread bytes", irq));
+  endtask
+
+  task wait_status_idle();
+    bit [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      cycles(4);
+      read(RegTraceStatus, status);
+    end while (!status[TraceIdle] && ++polls < PollLimit);
+    if (!status[TraceIdle]) error($sformatf("TRACE_STATUS 0x%08h: writer not idle", status));
+    model.note_trace_idle();
+  endtask
+
+  virtual task body();
+    bit [127:0] records[$];
+    bit [31:0] drops;
+
+    configure();
+    if (mode == "in_flight") enable_in_flight();
+    else enable_new_buffer();
+    disarm();
+    wait_trace_idle();
+    old_records(records);
+    foreach (stream[i]) records.push_back(stream[i]);
+    read_drops(drops);
+    account_events(records, 0, drops, "old and new buffer");
+    finish_trace();
+  endtask
+endclass

@@ -15,6 +15,7 @@ package gz_tests_pkg;
   `include "gz_test_matcher.sv"
   `include "gz_test_stream.sv"
   `include "gz_test_trace_wmark.sv"
+  `include "gz_test_events.sv"
 
   class gz_test_factory;
     static function gz_test create(string name, virtual gz_bus_if vif);
@@ -233,6 +234,30 @@ package gz_tests_pkg;
         end
         "trace_wmark": begin
           gz_test_trace_wmark test = new(vif);
+          return test;
+        end
+        "evt_pop": begin
+          gz_test_evt_pop test = new(vif);
+          return test;
+        end
+        "evt_pop_empty": begin
+          gz_test_evt_pop_empty test = new(vif);
+          return test;
+        end
+        "sweep_table": begin
+          gz_test_sweep_table test = new(vif);
+          return test;
+        end
+        "trace_restart_flight": begin
+          gz_test_trace_restart test = new(vif, "trace_restart_flight", "in_flight");
+          return test;
+        end
+        "trace_restart_wmark": begin
+          gz_test_trace_restart test = new(vif, "trace_restart_wmark", "new_buffer");
+          return test;
+        end
+        "reset_apb": begin
+          gz_test_reset_apb test = new(vif);
           return test;
         end
         default: return null;
