@@ -74,6 +74,18 @@ Top-level tests
        first cycle after reset
    * - ``top_apb``
      - reset values, PSLVERR cases, strobes, W1C and the LO/HI latch
+   * - ``top_reset_apb_s*``
+     - APB reads and writes held in the access phase while ``rst_ni`` is
+       low: ``pslverr_o`` and ``pready_o`` low at every edge of the reset,
+       nothing written, then an access in the first cycle after reset
+   * - ``top_evt_pop_s*``
+     - the transfer right after an EVT_POP reads valid, the lower FIFO level
+       and the popped record, whichever of ``EVT_STATUS`` and ``EVT_DATA0``
+       to ``EVT_DATA3`` it reads first
+   * - ``top_evt_pop_empty``
+     - EVT_POP on an empty FIFO with the writer disabled and enabled:
+       ``EVT_STATUS.valid`` clear at the next access and after it,
+       ``ERROR.pop_empty`` set, ``EVT_DATA`` kept
 
 Transaction, trace and sweep tests
 ----------------------------------
@@ -159,9 +171,22 @@ Transaction, trace and sweep tests
    * - ``top_trace_wmark_s*``
      - ``IRQ_STATUS.trace_wmark`` and ``irq_o`` below, at and above the mark,
        after ``TRACE_RDPTR`` writes and clears, and never set for the stream
+   * - ``top_trace_restart_flight_s*``
+     - a memory enable with bursts out that respond 60 cycles late:
+       ``TRACE_WRPTR`` reads zero at every second cycle until they have all
+       responded, then counts the new buffer alone
+   * - ``top_trace_restart_wmark``
+     - a memory enable on a smaller buffer after a run that left the old
+       write pointer above the new mark: ``TRACE_WRPTR`` zero and
+       ``trace_wmark`` clear, then set by the new records at the mark
    * - ``top_sweep_states``, ``top_sweep_trans``, ``top_sweep_live``,
        ``top_sweep_cancel``
      - every table swept in full, sweeps while monitoring (R10, C2), cancel
+   * - ``top_sweep_table_s*``
+     - ``SWEEP_CTRL`` = 3 refused with ``pslverr_o`` and the old table kept
+       and swept; SWEEP_CANCEL right after SWEEP_START, while entries are
+       skipped, inside a chunk chain, with no burst accepted and beside
+       table reads, each an exact prefix; full sweeps and CLEAR after
    * - ``top_reset_axi``
      - reset in mid-burst and mid-sweep with errors under backpressure, then
        an access on every port in the first cycle after reset (R8)
