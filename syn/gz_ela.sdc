@@ -23,16 +23,16 @@ set_clock_latency $insertion_delay [get_clocks clk]
 
 # At the fast corner the tree inserts far less, and a sending register in the
 # chip is clocked as early as the block's own. The early latency of the virtual
-# clock is therefore a fast-corner figure, 180 ps. The tree inserts about
+# clock is therefore a fast-corner figure, 100 ps. The tree inserts about
 # 250 ps at BC, but its earliest sink there has not been read from a routed
-# layout, and the funnel's routed tree starts at 0.39 of its slow-corner
-# latency, which would give 195 ps here. The early latency launches input hold
-# and is also the capture edge of output setup, while input setup and output
-# hold keep 500 ps. The constraints serve both corners, so at WC these two
-# checks are pessimistic by the difference, and inputs draw hold buffers
-# there. Hold from an input straight to an output carries the same pessimism
-# at both corners.
-set insertion_delay_fast 180
+# layout of this block. In gz_lat's routed tree the earliest sinks at BC were
+# macro clock pins at 0.21 of the slow-corner latency, which would give
+# 107 ps here. The early latency launches input hold and is also the capture
+# edge of output setup, while input setup and output hold keep 500 ps. The
+# constraints serve both corners, so at WC these two checks are pessimistic
+# by the difference, and inputs draw hold buffers there. Hold from an input
+# straight to an output carries the same pessimism at both corners.
+set insertion_delay_fast 100
 set_clock_latency -source -min -early $insertion_delay_fast [get_clocks clk_virtual]
 
 # The outputs need hold buffers at the fast corner, where the tree inserts
