@@ -22,14 +22,16 @@ set_clock_latency $insertion_delay [get_clocks clk]
 
 # At the fast corner the tree inserts far less, and a sending register in the
 # chip is clocked as early as the block's own. The early latency of the virtual
-# clock is therefore a fast-corner figure, 190 ps, the lower end of the tree at
-# BC (190 to 270 ps in the layouts of release 1.0). It launches input hold and
-# is also the capture edge of output setup, while input setup and output hold
-# keep 460 ps. The constraints serve both corners, so at WC these two checks
-# are pessimistic by the difference, and inputs draw hold buffers there. Hold
-# from an input straight to an output carries the same pessimism at both
-# corners.
-set insertion_delay_fast 190
+# clock is therefore a fast-corner figure, 90 ps, below the routed tree's
+# earliest sink at BC (104.4 ps at a register-file macro's read clock and
+# 224.8 ps at the first register, in the layout with this figure). paddr_i
+# reaches the macros' read address directly, so their clock pins count. The
+# early latency launches input hold and is also the capture edge of output
+# setup, while input setup and output hold keep 460 ps. The constraints serve
+# both corners, so at WC these two checks are pessimistic by the difference,
+# and inputs draw hold buffers there. Hold from an input straight to an
+# output carries the same pessimism at both corners.
+set insertion_delay_fast 90
 set_clock_latency -source -min -early $insertion_delay_fast [get_clocks clk_virtual]
 
 # The outputs need hold buffers at the fast corner, where the tree inserts
