@@ -22,12 +22,13 @@ set_clock_latency $insertion_delay [get_clocks clk]
 # At the fast corner the tree inserts far less, and a sending register in the
 # chip is clocked as early as the block's own. The early latency of the virtual
 # clock is therefore a fast-corner figure, 130 ps, below the routed tree's
-# earliest sink at BC (139.8 ps by report_clock_latency on the routed layout).
-# It launches input hold and is also the capture edge of output setup, while
-# input setup and output hold keep 360 ps. The constraints serve both corners,
-# so at WC these two checks are pessimistic by the difference, and inputs draw
-# hold buffers there. Hold from an input straight to an output carries the
-# same pessimism at both corners.
+# earliest sink at BC (137.7 ps at a buffer macro and 141.9 ps at the first
+# register, in the layout with this figure). It launches input hold and is
+# also the capture edge of output setup, while input setup and output hold
+# keep 360 ps. The constraints serve both corners, so at WC these two checks
+# are pessimistic by the difference, and inputs draw hold buffers there. Hold
+# from an input straight to an output carries the same pessimism at both
+# corners.
 set insertion_delay_fast 130
 set_clock_latency -source -min -early $insertion_delay_fast [get_clocks clk_virtual]
 
