@@ -10,9 +10,7 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # its inputs and take its outputs are clocked as late as its own registers.
 # The ports are therefore timed against a virtual clock of the same period
 # whose source latency is the insertion delay of the block's own tree, 500 ps
-# at the slow corner (475 to 547 ps by the clock tree report). That is the
-# tree that hold repair sees before routing. The routed tree is some 60 ps
-# shorter, which leaves the inputs a little more hold slack. The latency is
+# at the slow corner (475 to 547 ps by the clock tree report). The latency is
 # given as source latency because a virtual clock has no network of its own.
 # Until the tree is built the same figure stands in as the ideal latency of
 # clk.
@@ -20,20 +18,6 @@ set insertion_delay 500
 create_clock -name clk_virtual -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
 set_clock_latency $insertion_delay [get_clocks clk]
-
-# At the fast corner the tree inserts far less, and a sending register in the
-# chip is clocked as early as the block's own. The early latency of the virtual
-# clock is therefore a fast-corner figure, 100 ps. The tree inserts about
-# 250 ps at BC, but its earliest sink there has not been read from a routed
-# layout of this block. In gz_lat's routed tree the earliest sinks at BC were
-# macro clock pins at 0.21 of the slow-corner latency, which would give
-# 107 ps here. The early latency launches input hold and is also the capture
-# edge of output setup, while input setup and output hold keep 500 ps. The
-# constraints serve both corners, so at WC these two checks are pessimistic
-# by the difference, and inputs draw hold buffers there. Hold from an input
-# straight to an output carries the same pessimism at both corners.
-set insertion_delay_fast 100
-set_clock_latency -source -min -early $insertion_delay_fast [get_clocks clk_virtual]
 
 # The outputs need hold buffers at the fast corner, where the tree inserts
 # less than the virtual clock's latency. Their hold is repaired before
@@ -55,9 +39,20 @@ set out_max [expr {0.2 * $clk_period}]
 set out_min 0
 
 set_input_delay -max $in_max -clock clk_virtual [all_inputs -no_clocks]
-set_input_delay -min $in_min -clock clk_virtual [all_inputs -no_clocks]
 set_output_delay -max $out_max -clock clk_virtual [all_outputs]
 set_output_delay -min $out_min -clock clk_virtual [all_outputs]
+
+# INPUT HOLD
+# A sending register in the chip is clocked as early as the block's own, and
+# at the fast corner the tree inserts only about half of its slow-corner
+# delay. A hold check launched from the virtual clock would credit every input
+# with that difference at BC. Input hold is therefore launched from clk as it
+# arrives at a register of the block's own tree, the second flop of the reset
+# synchronizer, so that each corner times it on that corner's tree. Until the
+# tree is built the pin takes the ideal latency above.
+set hold_launch_pin [get_pins -hierarchical {u_rst_sync.sync_q?1?$_DFF_PN0_/CLK}]
+set_input_delay -min $in_min -clock clk -reference_pin $hold_launch_pin \
+  [all_inputs -no_clocks]
 
 # RESET
 # rst_ni reaches only the asynchronous clears of the two-flop reset
