@@ -264,10 +264,15 @@ The unit testbenches drive one unit against a behavioural model of their
 own: ``trans_unit_*`` (merge buffer, run register, write-back, stash,
 saturation), ``dict_unit_*``, ``comp_*`` (compression rules, window, every
 depth, runaway cuts, narrow signature), ``match_*`` (job queue, engine,
-collisions, drops, arbitration), ``sweep_unit_*`` (full sweeps and cancel),
+collisions, drops, arbitration), ``sweep_unit_*`` (full sweeps, and a
+cancel in every step of the engine: idle, each table read and a chunk read
+with and without its port, a table or chunk record offered, and the done
+cycle),
 ``trace_unit_alternate_*`` (event and sweep records alternate),
 ``trace_unit_restart_*`` (restart with an error set, with bursts in flight
 and while busy, checked against the memory image),
+``trace_unit_enable_*`` (``TRACE_WRPTR``, the watermark and the full flag
+from a memory enable until the restart),
 ``trig_unit`` and ``regs_unit`` (also that ``TRACE_STATUS.full`` reads as it
 was one cycle before the access phase, and that a read whose setup phase
 falls in reset returns its own register). The model
@@ -309,14 +314,21 @@ cores. A failed, errored or undecided proof fails it, unless
      - ``trig_o`` rises only when ``trig_o`` and ``trig_ack_i`` were low in
        the cycle before; every fire is raised or merged, never both, and
        nothing else raises or merges; ``TRIG_MERGED`` counts every merge;
-       ``trig_o`` holds until an acknowledge and falls on it
+       ``trig_o`` holds until an acknowledge and falls on it; a popped record
+       is back exactly one cycle after its pop, a pop lowers the level by at
+       most one at its own edge, and a pop at the edge of a record that finds
+       the FIFO full leaves 63 entries
    * - ``gz_sweep``
      - as built
      - full proof (PDR)
      - a port request keeps its index until its acknowledge; each
        acknowledge goes to exactly one of the register file and the sweep,
        at that requester's index; the sweep uses one port at a time; a
-       waiting register-file read sees at most one sweep read on its port
+       waiting register-file read sees at most one sweep read on its port;
+       the sweep never holds table 3 and holds a port only while it requests
+       one; after a cancel the sweep stalls only on the acknowledge of a port
+       it holds or the take of the record it offered, and offers no record
+       but that one
    * - ``gz_trace``
      - 16-bit AXI address, ``TRACE_SIZE`` 256 to 8,432 bytes, any aligned
        base; as built (four bursts of up to 16 beats) and small (two bursts
@@ -330,8 +342,9 @@ cores. A failed, errored or undecided proof fails it, unless
        ``TRACE_WRPTR`` moves only over the oldest burst, once it and every
        earlier burst of the run came back OKAY, from its start to its end
        and within four cycles; after an enable, ``TRACE_WRPTR`` reads zero
-       and the next burst starts at offset zero, and no burst is in flight
-       at that restart; no new burst after an error response until
+       while old bursts answer and the next burst starts at offset zero, and
+       no burst is in flight at that restart; no watermark interrupt while
+       the restart waits; no new burst after an error response until
        ``TRACE_ERR_CLR`` and every earlier burst has sent its data and
        answered; ``TRACE_STATUS.error`` stays set until cleared
 
@@ -354,7 +367,7 @@ machine. A PDR run without the invariants proved 11 of 18 properties in 20
 minutes and is not used.
 
 The formal model checks no record data, nor ``TRACE_LOST``, the full flag,
-the watermark or the 8-record and 8-cycle issue rule. Record order and loss
+the watermark outside a restart or the 8-record and 8-cycle issue rule. Record order and loss
 are checked by the unit tests ``trace_unit_restart_error``,
 ``trace_unit_restart_in_flight`` and ``trace_unit_restart_busy`` (memory
 image against the records taken) and by the top-level trace tests.
