@@ -391,8 +391,8 @@ during the run. ``dv/coverage/exclusions.txt`` lists what is left out, each
 with its reason. Only the macro simulation models are excluded.
 
 The last ``make coverage`` (inside ``make ci``) took about three minutes and
-measured 99.3% of lines (3,017 of 3,038) and 98.4% of branches (854 of
-868). The files below 95% in either measure:
+measured 99.3% of lines (3,055 of 3,076) and 98.5% of branches (871 of
+884). The files below 95% in either measure:
 
 .. list-table::
    :header-rows: 1
@@ -402,8 +402,8 @@ measured 99.3% of lines (3,017 of 3,038) and 98.4% of branches (854 of
      - Branches
      - What is missed
    * - ``gz_sweep.sv``
-     - 91.9%
-     - 94.1%
+     - 92.4%
+     - 94.4%
      - nine lines and two branches. The branches that end in ``return`` in
        the two functions (port owner, next index) show no hits, although the
        functions' entry counts exceed their other branches, so Verilator
@@ -411,8 +411,8 @@ measured 99.3% of lines (3,017 of 3,038) and 98.4% of branches (854 of
        misses
    * - ``gz_regs.sv``
      - 100%
-     - 84.6%
-     - four branches
+     - 89.3%
+     - three branches
    * - ``gz_comp.sv``
      - 100%
      - 89.3%
