@@ -19,19 +19,6 @@ create_clock -name clk_virtual -period $clk_period
 set_clock_latency -source $insertion_delay [get_clocks clk_virtual]
 set_clock_latency $insertion_delay [get_clocks clk]
 
-# At the fast corner the tree inserts far less, and a sending register in the
-# chip is clocked as early as the block's own. The early latency of the virtual
-# clock is therefore a fast-corner figure, 130 ps, below the routed tree's
-# earliest sink at BC (137.7 ps at a buffer macro and 141.9 ps at the first
-# register, in the layout with this figure). It launches input hold and is
-# also the capture edge of output setup, while input setup and output hold
-# keep 360 ps. The constraints serve both corners, so at WC these two checks
-# are pessimistic by the difference, and inputs draw hold buffers there. Hold
-# from an input straight to an output carries the same pessimism at both
-# corners.
-set insertion_delay_fast 130
-set_clock_latency -source -min -early $insertion_delay_fast [get_clocks clk_virtual]
-
 # The outputs need hold buffers at the fast corner, where the tree inserts
 # less than the virtual clock's latency. In the first layout routing left
 # prdata_o 0.2 ps of hold slack at BC. The outputs therefore carry a hold
@@ -47,9 +34,18 @@ set out_max [expr {0.2 * $clk_period}]
 set out_min 0
 
 set_input_delay -max $in_max -clock clk_virtual [all_inputs -no_clocks]
-set_input_delay -min $in_min -clock clk_virtual [all_inputs -no_clocks]
 set_output_delay -max $out_max -clock clk_virtual [all_outputs]
 set_output_delay -min $out_min -clock clk_virtual [all_outputs]
+
+# INPUT HOLD
+# At the fast corner the tree inserts far less than 360 ps, and a sending
+# register in the chip is clocked as early as the block's own. Input hold is
+# therefore launched from clk as it arrives at the second flop of the reset
+# synchronizer, so that each corner times it on that corner's tree. Until the
+# tree is built the pin takes the ideal latency above.
+set hold_launch_pin [get_pins -hierarchical {u_rst_sync.sync_q?1?$_DFF_PN0_/CLK}]
+set_input_delay -min $in_min -clock clk -reference_pin $hold_launch_pin \
+  [all_inputs -no_clocks]
 
 # RESET
 # rst_ni reaches only the asynchronous clears of the reset synchronizer.
