@@ -49,10 +49,11 @@ set_output_delay -min $out_min -clock clk_virtual [all_outputs]
 # with that difference at BC. Input hold is therefore launched from clk as it
 # arrives at a register of the block's own tree, the second flop of the reset
 # synchronizer, so that each corner times it on that corner's tree. Until the
-# tree is built the pin takes the ideal latency above.
+# tree is built the pin takes the ideal latency above. The delay is added
+# because on another clock it would replace the maximum input delay.
 set hold_launch_pin [get_pins -hierarchical {u_rst_sync.sync_q?1?$_DFF_PN0_/CLK}]
 set_input_delay -min $in_min -clock clk -reference_pin $hold_launch_pin \
-  [all_inputs -no_clocks]
+  -add_delay [all_inputs -no_clocks]
 
 # RESET
 # rst_ni reaches only the asynchronous clears of the two-flop reset
