@@ -74,8 +74,9 @@ puts $report "unrouted_nets $open"
 puts $report "design_is_routed [design_is_routed]"
 
 # TIMING
-# The worst hold path from an input port is reported apart, because the
-# virtual clock launches input hold earlier than the other port checks.
+# The worst hold path from an input port is reported apart, because input
+# hold is launched at a register of the block's own tree, not at the virtual
+# clock.
 proc input_hold_slack { corner } {
   set worst ""
   foreach end [find_timing_paths -from [all_inputs -no_clocks] -path_delay min \
