@@ -265,9 +265,10 @@ here. They did not get a review by reviewers outside the change.
        source latency, as in a balanced chip tree. The buffers cost area and
        power only, and no fault at the ports was seen.
      - port budgets now assume sending and receiving registers clocked
-       500 ps after the clock port at the slow corner and 100 ps for input
-       hold at the fast corner; outputs keep 120 ps of extra hold margin for
-       the repair
+       500 ps after the clock port at the slow corner; input hold is
+       launched at the reset synchronizer's clock pin, so each corner times
+       it on its own tree; outputs keep 120 ps of extra hold margin for the
+       repair
      - ``make synth`` and ``make pnr`` on the release 1.0 tree and on this
        one, with the hold buffer counts and WC and BC slacks in the README
 
