@@ -12,7 +12,8 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # whose source latency is the insertion delay of the block's own tree, 460 ps
 # at the slow corner (448 to 468 ps by the clock tree report of the first
 # layout). The tree moves with the macro placement, and later layouts built it
-# at 395 to 466 ps. The latency is given as source latency because a virtual
+# at 395 to 478 ps, the last three with the register-file macros first, from
+# 180 to 202 ps. The latency is given as source latency because a virtual
 # clock has no network of its own. Until the tree is built the same figure
 # stands in as the ideal latency of clk.
 set insertion_delay 460
