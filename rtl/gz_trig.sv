@@ -100,18 +100,33 @@ module gz_trig
   // The timestamp runs free and steps by one on every edge, so the lag
   // register counts beside it, StgMerge + 1 behind, in place of a 64-bit
   // subtract. In the merge cycle it holds the timestamp of the sample at the
-  // merge stage.
+  // merge stage. It counts in two halves as the timestamp does, with the carry
+  // into the upper half decided a cycle early, so no 64-bit carry chain lies
+  // in one cycle.
   localparam logic [TsW-1:0] TsLag = TsW'(StgMerge + 1);
+  localparam logic [TsW-1:0] TsLagReset = '0 - TsLag;
+  localparam int unsigned TsHalfW = TsW / 2;
 
-  logic [TsW-1:0] ts_lag_q;
+  logic [TsHalfW-1:0] ts_lag_low_q;
+  logic [TsHalfW-1:0] ts_lag_high_q;
+  logic               ts_lag_carry_q;  // low half wraps at the next edge
+  logic [    TsW-1:0] ts_lag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ts_lag_q <= '0 - TsLag;
+      ts_lag_low_q   <= TsLagReset[TsHalfW-1:0];
+      ts_lag_high_q  <= TsLagReset[TsW-1:TsHalfW];
+      ts_lag_carry_q <= &TsLagReset[TsHalfW-1:0];
     end else begin
-      ts_lag_q <= ts_lag_q + TsW'(1);
+      ts_lag_low_q   <= ts_lag_low_q + 1'b1;
+      ts_lag_carry_q <= ts_lag_low_q == {{(TsHalfW - 1) {1'b1}}, 1'b0};
+      if (ts_lag_carry_q) begin
+        ts_lag_high_q <= ts_lag_high_q + 1'b1;
+      end
     end
   end
+
+  assign ts_lag = {ts_lag_high_q, ts_lag_low_q};
 
   // MERGE
   logic                  sample_valid;
@@ -147,7 +162,7 @@ module gz_trig
     sample_rec.from_id   = trans_al.first ? trans_al.to_id : trans_al.from_id;
     sample_rec.to_id     = trans_al.to_id;
     sample_rec.first     = trans_al.first;
-    sample_rec.timestamp = ts_lag_q;
+    sample_rec.timestamp = ts_lag;
     if (sample_rec_src[SRC_NEW_TXN]) begin
       sample_rec.dir_index = txn_al.dir_index;
       sample_rec.runaway   = txn_al.runaway;
@@ -344,7 +359,8 @@ module gz_trig
                   && !hold_valid_q;
 
   // ASSERTIONS
-  `GZ_ASSERT(a_ts_lag, ts_lag_q == timestamp_i - TsLag)
+  `GZ_ASSERT(a_ts_lag, ts_lag == timestamp_i - TsLag)
+  `GZ_ASSERT(a_ts_lag_carry, ts_lag_carry_q == (&ts_lag_low_q))
 `ifndef SYNTHESIS
   localparam int unsigned TransLag = StgTransSrc - StgDictSrc;
   localparam int unsigned TxnLag = StgTxnSrc - StgDictSrc;
