@@ -48,17 +48,31 @@ module gz_funnel_cap
   localparam logic [LvlW-1:0] LevelFull = LvlW'(Entries);
 
   // TIMESTAMP
-  logic [TsW-1:0] now_q;
+  // The counter runs in two halves. The carry into the upper half is decided
+  // a cycle early, so no 64-bit carry chain lies in one cycle.
+  localparam int unsigned TsHalfW = TsW / 2;
+
+  logic [TsHalfW-1:0] now_low_q;
+  logic [TsHalfW-1:0] now_high_q;
+  logic               now_carry_q;  // low half wraps at the next edge
+  logic [    TsW-1:0] now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q <= '0;
+      now_low_q   <= '0;
+      now_high_q  <= '0;
+      now_carry_q <= 1'b0;
     end else begin
-      now_q <= now_q + 1'b1;
+      now_low_q   <= now_low_q + 1'b1;
+      now_carry_q <= now_low_q == {{(TsHalfW - 1) {1'b1}}, 1'b0};
+      if (now_carry_q) begin
+        now_high_q <= now_high_q + 1'b1;
+      end
     end
   end
 
-  assign now_o = now_q;
+  assign now = {now_high_q, now_low_q};
+  assign now_o = now;
 
   // GRANTS
   logic grant;
@@ -274,7 +288,7 @@ module gz_funnel_cap
 
   always_ff @(posedge clk_i) begin
     if (arm_i) begin
-      arm_time_q     <= now_q;
+      arm_time_q     <= now;
       arm_input_en_q <= input_en_i;
     end
   end
@@ -315,7 +329,7 @@ module gz_funnel_cap
 
   always_ff @(posedge clk_i) begin
     if (stop) begin
-      stop_time_q <= now_q;
+      stop_time_q <= now;
     end
   end
 
@@ -424,6 +438,10 @@ module gz_funnel_cap
   `GZ_ASSERT(a_entries_granted, stop_entries_q == entry_count_q + CountW'(wr_pend_q) + CountW'(1))
   `GZ_ASSERT(a_start_first, start_wr_q |-> wrptr_q == '0 && entry_count_q == '0)
   `GZ_ASSERT(a_arm_write, arm_i |-> !wr_pend_q || stop_wr_q)  // STOP may be written at ARM
+
+  // timestamp
+  `GZ_ASSERT(a_now_carry, now_carry_q == (&now_low_q))
+  `GZ_ASSERT(a_now_step, $past(rst_ni) |-> now == $past(now) + 1'b1)
 
   // states and records
   `GZ_ASSERT(a_stop_pend_stopped, stop_pend_q |-> state_q == StStopped)
