@@ -245,13 +245,21 @@ module gz_funnel_cti
   // The counter steps once an edge, so now_i - 3 is the sampling edge's time
   // in the cycle that ends with the effect edge. It is taken as the copy of
   // the last edge minus 2, because the 64-bit subtract behind the counter's
-  // own incrementer was the longest path of the block.
-  logic [TsW-1:0] now_late_q;  // now_i one edge old
+  // own incrementer was the longest path of the block. The subtract runs in
+  // two halves, with the borrow into the upper half decided from now_i a
+  // cycle early, so no 64-bit borrow chain lies in one cycle.
+  localparam int unsigned TsHalfW = TsW / 2;
+  localparam logic [TsHalfW-1:0] LateLag = TsHalfW'(TrigLatency - 2);
+
+  logic [TsW-1:0] now_late_q;     // now_i one edge old
+  logic           late_borrow_q;  // low half of now_late_q below LateLag
   logic [TsW-1:0] stamp_q;
 
   always_ff @(posedge clk_i) begin
-    now_late_q <= now_i;
-    stamp_q    <= now_late_q - TsW'(TrigLatency - 2);
+    now_late_q    <= now_i;
+    late_borrow_q <= now_i[TsHalfW-1:0] < LateLag;
+    stamp_q       <= {now_late_q[TsW-1:TsHalfW] - TsHalfW'(late_borrow_q),
+                      now_late_q[TsHalfW-1:0] - LateLag};
   end
 
   // TRIGGER RECORDS
@@ -424,6 +432,7 @@ module gz_funnel_cti
   // pipeline
   `GZ_ASSERT(a_effect_latency, effect_q.evt == evt_hist_q[TrigLatency-1])
   `GZ_ASSERT(a_now_steps, $past(rst_ni) |-> now_i == $past(now_i) + 1'b1)
+  `GZ_ASSERT(a_late_borrow, late_borrow_q == (now_late_q[TsHalfW-1:0] < LateLag))
   `GZ_ASSERT(a_stamp, $past(rst_ni, 2) |-> stamp_q == now_i - TsW'(TrigLatency))
   `GZ_ASSERT(a_cap_first, effect_q.cap_any == |(effect_q.cap_first & effect_q.evt))
 
