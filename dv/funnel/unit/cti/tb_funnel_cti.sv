@@ -1061,6 +1061,7 @@ module tb_funnel_cti #(
     string test;
     int seed;
     int cycles;
+    logic [TsW-1:0] now_start;
     if (!$value$plusargs("test=%s", test)) test = "all";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 30000;
@@ -1084,6 +1085,7 @@ module tb_funnel_cti #(
     state_q = StDisarmed;
     state_nx = StDisarmed;
     now_q = {$urandom(), $urandom()};
+    if ($value$plusargs("now_start=%h", now_start)) now_q = now_start;
     cap_grant_q = 1'b0;
     cap_grant_nx = 1'b0;
     queue_pop_q = 1'b0;
