@@ -211,7 +211,7 @@ The review tests are directed:
 Results
 -------
 
-``make funnel-test`` ran the 143 rows of the funnel test table, the 69
+``make funnel-test`` ran the 146 rows of the funnel test table, the 69
 top-level rows among them, on Verilator and on the team simulator, and all
 of them passed. The measured figures below come from that run, on
 Verilator.
@@ -332,10 +332,10 @@ edge can bring.
 Figures
 ~~~~~~~
 
-The last ``make funnel-coverage`` ran 98 Verilator rows and measured 99.4%
-of lines (666 of 670) and 99.0% of branches (202 of 204). Every RTL cover
+The last ``make funnel-coverage`` ran 100 Verilator rows and measured 99.1%
+of lines (671 of 677) and 98.5% of branches (203 of 206). Every RTL cover
 point was hit, and so was each of the 44 test-plan points. With ``JOBS=3``
-and an empty build folder the run took 6 minutes 16 seconds on a shared
+and an empty build folder the run took 3 minutes 52 seconds on a shared
 machine.
 
 The RTL points ``c_every_source`` and ``c_full_stop_free`` were first hit by
@@ -352,6 +352,13 @@ grants the STOP of a full stop).
      - Lines
      - Branches
      - What is missed
+   * - ``gz_funnel_cap.sv``
+     - 98.9%
+     - 97.7%
+     - lines 68 and 69, the carry into the upper half of the time counter
+       and the step of that half. The first carry comes 2^32 edges after
+       reset, which no run reaches, so the lines are left in as misses and
+       the proof ``now`` covers them
    * - ``gz_funnel_cti.sv``
      - 97.2%
      - 94.1%
@@ -382,8 +389,9 @@ and then every harness in the simulator (two seeds of 20,000 cycles under
 harness drives its units from free inputs, keeps the shadow state that its
 properties need, and states every property twice: as an immediate assertion
 for the prover and as a concurrent assertion for the simulator. Beside each
-proof a cover run from reset shows that the cases the properties are about
-are reached. Every proof below is unbounded.
+proof but ``now`` a cover run from reset shows that the cases the properties
+are about are reached. The first carry of the time counter comes 2^32 edges
+after reset, beyond any cover run. Every proof below is unbounded.
 
 .. list-table::
    :header-rows: 1
@@ -473,6 +481,11 @@ are reached. Every proof below is unbounded.
        PULSE from the edge that completes its APB write, masks written with
        lane strobes and applied at an accepted ARM, and events at the first
        edge after reset
+   * - ``now``
+     - ``gz_funnel_cap``, 1,024 entries, every input low
+     - 2-induction
+     - the time counter, counted in two halves, equals a plain 64-bit count
+       from reset, through the carry into its upper half and its wrap
 
 The whole run takes about one and a half minutes with ``JOBS=2``
 (``buf:data`` 48 to 67 s, ``cti:prove`` 19 s, every other task under 15 s).
@@ -482,7 +495,10 @@ about 25 on the record path, 21 were caught and two could not be reached;
 the last removed stop-when-full, which ``buf:full`` now catches, as it
 catches a ``stop`` without the full term. Three more faults on the path
 (the head slot loaded from the source, the write pointer kept at ARM, the
-bank row taken from the read address) fail ``path:prove``.
+bank row taken from the read address) fail ``path:prove``. A time counter
+whose carry is decided one value late, or whose upper half steps by two,
+leaves ``now`` undecided, and a matrix that borrows into the upper half of
+the record time at one low-half value too many fails ``cti:prove``.
 
 What the proofs leave open:
 
@@ -516,6 +532,11 @@ Not tested
 - Counter saturation: ``TAKEN`` (48 bits) and the 32-bit counters cannot
   fill in simulation at the top level, and the testbench does not preset
   them.
+- The carry into the upper half of the time counter, first 2^32 edges after
+  reset, which no simulation reaches; ``now`` proves it. The matrix's unit
+  rows ``cti_random_carry``, ``cti_random_carry_sim`` and
+  ``cti_random_wrap`` start its time input 4,096 edges before that carry or
+  before the 64-bit wrap, so the borrow of its record time is simulated.
 - ``Inputs`` other than 3 and 8 and ``Entries`` other than 1,024 and 4,096.
 - Cascades of funnels, which are the system test's.
 - ``prdata_o`` of a transfer with ``pslverr_o`` high and ``pready_o``
