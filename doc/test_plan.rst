@@ -391,8 +391,8 @@ during the run. ``dv/coverage/exclusions.txt`` lists what is left out, each
 with its reason. Only the macro simulation models are excluded.
 
 The last ``make coverage`` (inside ``make ci``) took about three minutes and
-measured 99.3% of lines (3,055 of 3,076) and 98.5% of branches (871 of
-884). The files below 95% in either measure:
+measured 99.3% of lines (3,060 of 3,081) and 98.5% of branches (873 of
+886). The files below 95% in either measure:
 
 .. list-table::
    :header-rows: 1
@@ -645,6 +645,32 @@ moved, and gave the same results.
 Every unit with rows (common, comp, sweep, match, dict, trace, trans, top and
 regs) now has each row killed, proved equivalent, waived or gone, so each
 can join ``MUTANT_UNITS``.
+
+Later draws
+~~~~~~~~~~~
+
+Later draws took lines changed since a given commit only
+(``--changed-since``): m31 to m36 over the record stream, m37 and m38 over
+the compressor queue's new entry enables, and m39 to m43 over the event
+pop, the SWEEP_CTRL check and the ``pslverr_o`` reset term. Each draw was
+committed before its rows ran. The mutant step of the last ``make ci`` ran
+all 43 rows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed (34)
+     - m01, m03, m04, m06 to m09, m11 to m17, m20 to m26, m28 to m30, m32,
+       m35 to m43
+   * - survived, proved equivalent (5)
+     - m05, m10, m18, m31, m34
+   * - survived, waived (1)
+     - m19
+   * - not run (3)
+     - m02, m27 and m33, line gone. m33's watermark line was rewritten when
+       the watermark was held off until the restart.
 
 Netlist checks
 --------------
