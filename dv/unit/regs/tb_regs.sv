@@ -337,9 +337,9 @@ module tb_regs;
     end
   endtask
 
-  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    @(negedge clk);
+  // Setup phase from now on, access phase from the next falling edge
+  task automatic apb_setup(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -348,6 +348,20 @@ module tb_regs;
     pstrb = write ? strb : 4'h0;
     @(negedge clk);
     penable = 1'b1;
+  endtask
+
+  // The access completes at the next rising edge
+  task automatic apb_finish();
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    apb_setup(write, addr, data, strb);
     #1;
     if (pready !== 1'b1) begin
       $display("ERROR pready low in access to %03h", addr);
@@ -356,10 +370,7 @@ module tb_regs;
     rdata = prdata;
     err = pslverr;
     cmd_seen = cmd_arm || cmd_disarm || cmd_clear || cmd_preload;
-    @(posedge clk);
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_finish();
   endtask
 
   task automatic wr(input logic [11:0] addr, input logic [31:0] data, input bit exp_err = 1'b0,
@@ -389,14 +400,7 @@ module tb_regs;
     if (write) what = $sformatf("write %03h", addr);
     else what = $sformatf("read %03h", addr);
     @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = write ? data : 32'h0;
-    pstrb = write ? 4'hF : 4'h0;
-    @(negedge clk);
-    penable = 1'b1;
+    apb_setup(write, addr, data, 4'hF);
     repeat (3) begin
       #1;
       check({"pready in reset, ", what}, 32'(pready), 32'h0);
@@ -846,62 +850,36 @@ module tb_regs;
     // a read whose setup phase falls in reset completes after it
     @(negedge clk);
     rst_n = 1'b0;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = 12'h004;
-    @(negedge clk);
-    penable = 1'b1;
+    apb_setup(1'b0, 12'h004, 32'h0, 4'h0);
     @(negedge clk);
     rst_n = 1'b1;
     #1;
     check("read started in reset", prdata, 32'h0001_0000);
     check("pslverr of a read started in reset", 32'(pslverr), 32'h0);
-    @(posedge clk);
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_finish();
 
     // the same for an unmapped read, which still ends in an error after reset
     @(negedge clk);
     rst_n = 1'b0;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = 12'hFFC;
-    @(negedge clk);
-    penable = 1'b1;
+    apb_setup(1'b0, 12'hFFC, 32'h0, 4'h0);
     #1;
     check("pslverr of an unmapped read in reset", 32'(pslverr), 32'h0);
     @(negedge clk);
     rst_n = 1'b1;
     #1;
     check("pslverr of an unmapped read started in reset", 32'(pslverr), 32'h1);
-    @(posedge clk);
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_finish();
 
     // and for a command, which takes effect once, after reset
     @(negedge clk);
     rst_n = 1'b0;
     arms_before = arm_pulses;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = 12'h008;
-    pwdata = 32'h1;
-    pstrb = 4'hF;
-    @(negedge clk);
-    penable = 1'b1;
+    apb_setup(1'b1, 12'h008, 32'h1, 4'hF);
     @(negedge clk);
     rst_n = 1'b1;
     #1;
     check("arm of a write started in reset", 32'(cmd_arm), 32'h1);
-    @(posedge clk);
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_finish();
     wait_cycles(2);
     check("one arm after reset", 32'(arm_pulses - arms_before), 32'h1);
 
